@@ -1,0 +1,292 @@
+..
+   ==========================================================================
+   interface.rst : ports, registers, descriptor and record
+   ==========================================================================
+
+====================================
+Springbok-ACQ Interface Specification
+====================================
+
+The engine is delivered in two builds with one register map. The receiver
+build ``sbk_top_rx`` captures front-end samples into two on-chip snapshot
+slots. The offload build ``sbk_top_ax`` reads snapshots from memory over a
+128-bit AXI4 master. Software loads code sets, submits job descriptors to
+one of four contexts and reads one record per job.
+
+1. Ports
+========
+
+1.1 Common ports
+----------------
+
+Both builds have the core clock, its reset, the APB4 slave and one
+interrupt per context. Every reset is synchronous and active low.
+
+.. table:: Common ports
+
+   ================ ===== ====== ===========================================
+   Port             Dir   Width  Description
+   ================ ===== ====== ===========================================
+   core_clk         in    1      Core clock, 600 MHz
+   core_rst_n       in    1      Core reset, at least 8 core cycles
+   psel             in    1      APB4 select
+   penable          in    1      APB4 enable
+   pwrite           in    1      APB4 write
+   paddr            in    16     APB4 byte address
+   pwdata           in    32     APB4 write data
+   pstrb            in    4      APB4 write strobes, ignored
+   pprot            in    3      APB4 protection, ignored
+   pready           out   1      APB4 ready
+   prdata           out   32     APB4 read data
+   pslverr          out   1      APB4 error
+   irq              out   4      Interrupt per context, level, active high
+   ================ ===== ====== ===========================================
+
+1.2 Receiver build
+------------------
+
+The receiver build adds the front-end clock domain.
+
+.. table:: Receiver ports
+
+   ================ ===== ====== ===========================================
+   Port             Dir   Width  Description
+   ================ ===== ====== ===========================================
+   fe_clk           in    1      Front-end clock, 20.46 MHz
+   fe_rst_n         in    1      Front-end reset, at least 8 front-end cycles
+   fe_valid         in    1      Sample present this front-end cycle
+   fe_i             in    4      In-phase code ``cI``
+   fe_q             in    4      Quadrature code ``cQ``
+   ================ ===== ====== ===========================================
+
+1.3 Offload build
+-----------------
+
+The offload build adds a full AXI4 master. Every read uses ARID 0, INCR
+bursts of 16 beats of 16 bytes (ARLEN 15, ARSIZE 4), 256-byte aligned. At
+most 16 bursts are outstanding, and RREADY stays high while the core is out
+of reset. The write channels carry result rings in a later release and
+stay idle in this one.
+
+.. table:: Offload ports
+
+   ================ ===== ====== ===========================================
+   Port             Dir   Width  Description
+   ================ ===== ====== ===========================================
+   m_axi_ar*        out   \-     arvalid, arid[3:0], araddr[39:0],
+                                 arlen[7:0], arsize[2:0], arburst[1:0],
+                                 arlock, arcache[3:0], arprot[2:0],
+                                 arqos[3:0]
+   m_axi_arready    in    1
+   m_axi_r*         in    \-     rvalid, rid[3:0], rdata[127:0],
+                                 rresp[1:0], rlast
+   m_axi_rready     out   1
+   m_axi_aw*        out   \-     awvalid, awid[3:0], awaddr[39:0],
+                                 awlen[7:0], awsize[2:0], awburst[1:0],
+                                 awlock, awcache[3:0], awprot[2:0],
+                                 awqos[3:0]
+   m_axi_awready    in    1
+   m_axi_w*         out   \-     wvalid, wdata[127:0], wstrb[15:0], wlast
+   m_axi_wready     in    1
+   m_axi_b*         in    \-     bvalid, bid[3:0], bresp[1:0]
+   m_axi_bready     out   1
+   ================ ===== ====== ===========================================
+
+Byte ``i`` of a read beat is the sample at address ``araddr + 16 beat +
+i``.
+
+2. Registers
+============
+
+2.1 Access rules
+----------------
+
+Registers are 32 bits wide at word-aligned byte addresses. Every access
+completes with PREADY; an access that the engine must refuse completes with
+PSLVERR and changes nothing. Reads of unmapped addresses return 0 without
+error, and writes to them and to read-only registers are ignored. A
+submission may hold PREADY low for a few cycles while the scheduler checks
+the descriptor.
+
+2.2 Global registers
+--------------------
+
+The global registers sit at the bottom of the map.
+
+.. table:: Global registers
+
+   ======= ============ ===== ===============================================
+   Offset  Name         Type  Fields
+   ======= ============ ===== ===============================================
+   0x000   ID           RO    0x53424B41
+   0x004   BUILD        RO    [7:0] log2 N, [15:8] log2 W max, [16] build
+                              (0 receiver, 1 offload)
+   0x008   STATUS       RO    [3:0] context has a job running, [4] datapath
+                              busy
+   0x00C   CODE_SEL     RW    [3:0] code set, [24:16] word address
+   0x010   CODE_DATA    WO    Writes the addressed code word and advances
+                              the word address
+   0x014   IRQ_STATUS   W1C   [3:0] a record was written for the context
+   0x018   IRQ_ENABLE   RW    [3:0] interrupt enables, reset 0
+   ======= ============ ===== ===============================================
+
+A code set is written as 325 words. Words 0 to 319 hold primary chips
+``32w`` to ``32w + 31`` in bits 0 to 31, words 320 to 323 hold secondary
+chips 0 to 127, and word 324 holds the secondary length in bits 6:0. A chip
+bit of 1 stands for -1.
+
+2.3 Capture registers
+---------------------
+
+The capture registers exist in the receiver build. In the offload build
+they read as 0 and writes to CAPTURE complete with PSLVERR.
+
+.. table:: Capture registers
+
+   ======= ============= ===== ==============================================
+   Offset  Name          Type  Fields
+   ======= ============= ===== ==============================================
+   0x020   CAPTURE       WO    [1:0] slots (01 slot 0, 10 slot 1, 11 both
+                               joined), [5:4] context, [8] release
+   0x024   SLOT_STATUS   RO    [1:0] slot 0 state, [3:2] slot 0 owner,
+                               [5:4] slot 1 state, [7:6] slot 1 owner,
+                               [8] joined, [9] front-end linked
+   0x028   SLOT0_FIRST   RO    Front-end count of slot 0's first sample
+   0x02C   SLOT1_FIRST   RO    Front-end count of slot 1's first sample
+   0x030   DROPPED       RO    Front-end samples dropped
+   ======= ============= ===== ==============================================
+
+Slot states are 0 free, 1 capturing and 2 valid. A capture write starts a
+capture into the named slots for the named context. It completes with
+PSLVERR when a named slot is not free or the front end is not linked. A
+release write frees the named slots when the named context owns them and
+completes with PSLVERR otherwise. The front-end count is the number of
+samples seen on ``fe_valid`` since the front-end reset ended.
+
+A capture fills each named slot with ``SLOT_SAMPLES`` consecutive samples
+(225,280 at full size), starting with the first sample to arrive after the
+write, and a joined capture fills slot 0 and then slot 1 with no gap. The
+slot then becomes valid.
+
+2.4 Context registers
+---------------------
+
+Each context ``c`` has a block at ``0x100 + 0x100 c``.
+
+.. table:: Context registers
+
+   ============ =============== ===== ========================================
+   Offset       Name            Type  Fields
+   ============ =============== ===== ========================================
+   0x00 - 0x3C  DESC0 - DESC15  RW    Descriptor staging words
+   0x40         SUBMIT          WO    Any write submits the staged descriptor
+   0x44         SUBMIT_STATUS   RO    [3:0] status of the last submission,
+                                      [15:8] job number of the last accepted
+   0x48         QUEUE           RO    [2:0] allocated entries, [4] running
+   0x54         RECORD_COUNT    RO    Records written for the context
+   0x80 - 0xFC  RECORD0 - 31    RO    The context's most recent record
+   ============ =============== ===== ========================================
+
+A refused submission completes with PSLVERR and is not queued. Job numbers
+count accepted jobs of the context from 0, modulo 256.
+
+.. table:: Submission status
+
+   ===== ============ ===================================================
+   Code  Name         Cause
+   ===== ============ ===================================================
+   0     ACCEPTED
+   1     QUEUE_FULL   Four entries are allocated
+   2     BAD_MODE     Mode other than dual or pilot
+   3     BAD_K        K outside the mode's range, or N_p not a multiple
+                      of N_d in dual mode
+   4     BAD_WINDOW   log2 W outside 6 to the build's maximum
+   5     BAD_CODES    A named code set has a secondary length of 0 or
+                      above 100
+   6     BAD_SOURCE   The snapshot is too short, or a receiver slot is not
+                      valid or not owned by the context
+   7     BAD_BINS     Zero bins
+   8     BAD_RATE     A rate word outside ``[2^30, 2^31)``
+   ===== ============ ===================================================
+
+Checks are made in the order of the table, and the first failing one is
+reported.
+
+3. Descriptor
+=============
+
+A job descriptor is 16 words. Words 12 to 15 are reserved and ignored.
+
+.. table:: Descriptor words
+
+   ====== ====================================================================
+   Word   Fields
+   ====== ====================================================================
+   0      [2:0] mode (0 dual, 1 pilot), [3] channel, [8:4] K, [12:9] log2 W,
+          [23:16] bin count
+   1      [3:0] data code set, [7:4] pilot code set, [11:8] noise code set,
+          [13:12] source (0 slot 0, 1 slot 1, 2 joined; receiver build)
+   2      [13:0] window start w0, taken modulo N_P
+   3      Carrier word f0
+   4      Carrier step df
+   5      Rate word r0
+   6      Rate step dr
+   7      [19:0] first input sample
+   8      [19:0] snapshot length in samples (offload build)
+   9      [15:0] threshold factor T, 4 fractional bits
+   10     Snapshot base address [31:0] (offload build)
+   11     [7:0] snapshot base address [39:32]
+   ====== ====================================================================
+
+In the receiver build the snapshot length is ``SLOT_SAMPLES`` for one slot
+and twice that for a joined snapshot. A snapshot is long enough when::
+
+    start >= 1
+    start + ((((K + 1) N_P - 1) r_max) >> 30) + 2 < length
+
+with ``r_max`` the larger of the rate words of the first and last bins. The
+first check of the BAD_RATE line uses the same two rate words.
+
+4. Record
+=========
+
+Every job produces one record of 32 words, in submission order for its
+context.
+
+.. table:: Record words
+
+   ======== ==================================================================
+   Word     Fields
+   ======== ==================================================================
+   0        [1:0] context, [15:8] job number, [19:16] status, [23:20] peak
+            count, [31:24] retries
+   1        [7:0] bins committed, [15:8] failing bin
+   2        Noise mean (float word)
+   3        Threshold (float word)
+   4        Phases above threshold
+   5        Hypotheses
+   6        Accesses
+   7        Zero
+   8 + 3p   Peak p statistic (float word), strongest first
+   9 + 3p   [13:0] peak p code phase, [23:16] peak p bin
+   10 + 3p  Peak p combination word
+   ======== ==================================================================
+
+Status 0 is OK. Peaks beyond the peak count are zero.
+
+5. Resets
+=========
+
+Each reset may be asserted alone at any time. The core reset returns every
+register, queue and unit of the core domain to its reset state and drops
+any job in progress without a record. While it is asserted, PREADY and
+RREADY stay low and no AXI request is issued. In the receiver build the
+front end then drops its samples and counts them in DROPPED.
+
+The front-end reset clears the front-end sample count and aborts a capture
+in progress, which leaves its slots free. Each reset is carried into the
+other domain by a request and acknowledge handshake, and the sample FIFO
+stays empty until both sides acknowledge. While the handshake is
+incomplete, the linked bit of SLOT_STATUS reads 0 and a capture is refused.
+A capture request made after the linked bit reads 1 stores no sample from
+before it.

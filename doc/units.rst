@@ -1,0 +1,209 @@
+..
+   ==========================================================================
+   units.rst : unit behaviour and the contracts between units
+   ==========================================================================
+
+=================================
+Springbok-ACQ Unit Specification
+=================================
+
+The main path is ingest, wipe, sequencer, FFT, sequencer, combiner, peak
+unit and registers. The sequencer ``sbk_xmul`` owns the FFT's one input
+and one output, so signal blocks, replica frames and spectrum products all
+pass through it. The scheduler sends slot commands to the sequencer, and
+bin outcomes come back from the peak unit. The arithmetic of every step is
+in the datapath specification; this document gives the order of events and
+the contracts between units.
+
+1. Conventions
+==============
+
+Every stream uses valid and ready, and a transfer happens in a cycle with
+both high. A source holds its payload stable while valid is high and ready
+is low. Every stream carries the slot tag ``{ctx, job, bin, noise}`` of the
+work it belongs to.
+
+RAMs are instances of ``sbk_ram_sp`` (single port) or ``sbk_ram_tp`` (one
+read and one write port). Both return read data two cycles after the read
+is issued, and their contents are undefined after reset. Clock gates are
+instances of ``sbk_clock_gate`` and synchronizers of ``sbk_sync``.
+
+2. Slots and Frames
+===================
+
+2.1 Slot commands
+-----------------
+
+A slot is one Doppler bin of one job, or the job's noise pass. The
+scheduler issues a job's slots in order: the noise pass, then bins 0 to
+``B - 1``. It issues a slot command as soon as the sequencer accepts it,
+and the sequencer accepts the next command when it can start that slot's
+first frame. Each command carries the bin's carrier word ``f0 + b df`` and
+rate word ``r0 + b dr``, formed by one addition per bin. ``new_job`` is set
+on the first bin command after a noise pass or after another job's slot,
+and the sequencer then transforms the job's replicas before that bin's
+first inverse frame.
+
+2.2 Frame order
+---------------
+
+A frame is ``N`` elements, ``N/4`` cycles. For a dual bin of ``K`` blocks
+the sequencer issues::
+
+    F0 F1 I0 F2 I1 ... F(K-1) I(K-2) I(K-1)
+
+where ``Fk`` is the forward frame of block ``k`` and ``Ik`` is the pair of
+inverse frames of block ``k``, data then pilot. A single-channel bin has
+one inverse frame per block. When the next slot command belongs to the same
+job, its ``F0`` and ``F1`` take the places of ``FK`` and ``F(K+1)``, that
+is, they are interleaved before ``I(K-1)`` and after it. Two
+signal-spectrum buffers suffice because ``F(k+2)`` overwrites the buffer
+that ``Ik`` has finished reading.
+
+The noise pass issues the noise-code frame, ``F0`` of bin 0 and one data
+inverse frame against the noise spectrum. A bin command with ``new_job``
+then issues the data replica and, in dual mode, the pilot replica, each
+after the last inverse frame that reads the half of the code-spectrum store
+that it overwrites. An inverse frame starts only when its spectrum buffer
+is completely written.
+
+2.3 FFT
+-------
+
+``sbk_fft`` transforms one frame after another with no gap. Its header
+travels with the data, and the output header carries the output exponent.
+The overflow flag is valid on the last beat of the frame. The pipeline
+stalls as a whole when its output is not ready, and a frame already inside
+drains to the output even when no further frame follows.
+
+3. Wipe and Ingest
+==================
+
+3.1 Block commands
+------------------
+
+The sequencer sends the wipe one block command per forward signal frame,
+in frame order. Block 0 of a bin starts from the descriptor's first sample
+and phase zero. While producing block ``k`` the wipe saves its resampler
+position and NCO phase at output ``N_P``, and block ``k + 1`` starts from
+that state. Block commands of the next bin may follow before the current
+bin's last block has finished.
+
+3.2 Snapshot reads
+------------------
+
+For each block the wipe requests the input samples ``floor(P(j)) - 1`` to
+``floor(P(j)) + 2`` over the block's outputs, and the ingest returns them
+in order, eight to a beat. In the offload build the ingest turns a request
+into 256-byte aligned bursts, issues the next block's bursts as soon as its
+request is known, keeps up to 16 bursts in flight and drops the bytes
+outside the request. Landing space for every outstanding burst is reserved
+before the burst is issued, so RREADY never falls. A burst tag FIFO maps
+every beat to its request's tag. A beat with an error response marks the
+beats of its request, and the error reaches the scheduler with that tag.
+
+In the receiver build the ingest reads the named slot, or slot 0 then slot
+1 for a joined snapshot, at eight samples a cycle.
+
+3.3 Capture
+-----------
+
+Front-end samples cross into the core domain through an asynchronous FIFO
+with Gray pointers. Both pointers are held at zero until the reset
+handshake of both domains completes. The capture writes eight samples to a
+slot word. A slot belongs to the context that captured it until that
+context releases it. The snapshot store is single-port, and a slot is never
+read while it is capturing.
+
+4. Sequencer
+============
+
+4.1 Code store and replicas
+---------------------------
+
+The code-chip store holds 16 code sets written over APB. A replica frame
+reads four samples' chips a cycle with the chip index ``floor(i * 10230 /
+N_P)``, which is a multiply by a constant.
+
+4.2 Spectrum stores
+-------------------
+
+The code-spectrum store has a data half and a pilot half, each holding one
+spectrum with its exponent and recorded maximum. The noise pass writes the
+noise spectrum into the data half. Each signal-spectrum buffer holds one
+forward frame with its exponent and maximum. Spectra are stored in FFT
+output order and read in natural order for the inverse frame.
+
+4.3 Window and planes
+---------------------
+
+Inverse outputs pass the window filter and are written to the combiner's
+plane for the block and channel, in FFT output order. Only FFT lanes 0 and
+2 can carry lags below ``N_P``, so there are two write ports. During the
+noise pass every lag below ``N_P`` is written, with its lag as index, and
+the combiner sums it instead of storing it.
+
+4.4 Interlock
+-------------
+
+The sequencer sends a bin header with the plane exponents before the bin's
+first plane write. The combiner keeps two header sets, and ``hdr_ready``
+falls when both are in use. Within a job, the ``i``-th window write of a
+bin, counted in FFT output order on any plane, waits until the combiner has
+read ``i + 1`` phases of the previous bin, or ``read_all`` is high. Between
+two jobs the sequencer waits for ``read_all``. After the last write of a
+bin the sequencer sends the bin end with the OR of the bin's overflow
+flags, forced to 0 when the bin ran with the safe schedule.
+
+4.5 Kill
+--------
+
+A kill pulse names a job and a first bin. Every unit drops the work of
+that job with that bin or a later one that it holds at the pulse. A frame
+already in the FFT finishes under its killed flag and is discarded at the
+output. A source cut short finishes its frame with zeros under the killed
+flag, because frames are atomic. Commands accepted after the pulse are
+unaffected. A killed bin counts as read in both interlocks from the pulse
+onward, and the combiner and peak unit drop its results.
+
+5. Combiner
+===========
+
+The combiner holds 20 planes of ``W_MAX`` words of 36 bits. It processes
+phases in the order in which the bin's final plane was written. For each
+phase it reads every plane in use in one access into an operand register
+file, forms partial sums in accumulation lanes (stage 1), squares and
+compares in squaring lanes (stage 2), and sends the phase result. The two
+stages work on different phases at once. After the bin's last phase it
+sends the bin end with the bin's hypothesis and access counts and the
+overflow flag, and releases the bin's header set. For the noise pass it
+sums ``|R|^2`` of the written lags and sends the mean.
+
+6. Peak Unit
+============
+
+The peak unit receives a job start with its threshold factor before the
+job's first result. It turns the noise mean into the threshold, keeps the
+staged peak list and count of section 11 of the datapath specification,
+and reports each bin end and noise result to the scheduler as committed or
+discarded. When the scheduler ends the job, the peak unit writes the
+record.
+
+7. Scheduler
+============
+
+Each context has a queue of four descriptors. An entry is allocated at
+submission and freed when its record has been accepted by the registers.
+The scheduler serves one job at a time, taking contexts in turn. On a
+discard it kills the job's later bins, issues the discarded slot again
+with the safe schedule, and then the later bins. After the last bin
+commits it ends the job.
+
+8. Registers
+============
+
+The registers decode APB, hold the descriptor staging words, pass
+submissions to the scheduler and wait for its answer, write code words to
+the sequencer, pass capture commands to the ingest, and keep each
+context's most recent record and record count. A written record sets the
+context's interrupt status bit.
