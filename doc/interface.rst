@@ -133,7 +133,9 @@ The global registers sit at the bottom of the map.
 A code set is written as 325 words. Words 0 to 319 hold primary chips
 ``32w`` to ``32w + 31`` in bits 0 to 31, words 320 to 323 hold secondary
 chips 0 to 127, and word 324 holds the secondary length in bits 6:0. A chip
-bit of 1 stands for -1.
+bit of 1 stands for -1. A CODE_DATA write to a set that an allocated queue
+entry of any context names completes with PSLVERR and changes nothing,
+because a later context switch transforms the set's replicas again.
 
 2.3 Capture registers
 ---------------------
@@ -159,8 +161,8 @@ they read as 0 and writes to CAPTURE complete with PSLVERR.
 Slot states are 0 free, 1 capturing and 2 valid. A capture write starts a
 capture into the named slots for the named context. It completes with
 PSLVERR when a named slot is not free or the front end is not linked. A
-release write frees the named slots when the named context owns them and
-completes with PSLVERR otherwise. The front-end count is the number of
+release write frees the named slots when the named context owns them and no
+allocated queue entry names them, and completes with PSLVERR otherwise. The front-end count is the number of
 samples seen on ``fe_valid`` since the front-end reset ended.
 
 A capture fills each named slot with ``SLOT_SAMPLES`` consecutive samples

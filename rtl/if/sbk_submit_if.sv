@@ -13,6 +13,8 @@ interface sbk_submit_if;
   logic [JOB_W-1:0]       job;       // job number given on acceptance
   logic [CTX-1:0][2:0]    queued;    // entries allocated per context
   logic [CTX-1:0]         active;    // a job of the context is running
+  logic [CODE_SETS-1:0]   code_busy; // named by an allocated entry
+  logic [1:0]             slot_busy; // named by an allocated entry
 
   modport regs (
     output valid,
@@ -22,7 +24,9 @@ interface sbk_submit_if;
     input  status,
     input  job,
     input  queued,
-    input  active
+    input  active,
+    input  code_busy,
+    input  slot_busy
   );
 
   modport sched (
@@ -33,6 +37,8 @@ interface sbk_submit_if;
     output status,
     output job,
     output queued,
-    output active
+    output active,
+    output code_busy,
+    output slot_busy
   );
 endinterface
