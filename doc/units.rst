@@ -146,9 +146,11 @@ the combiner sums it instead of storing it.
 4.4 Interlock
 -------------
 
-The sequencer sends a bin header with the plane exponents before the bin's
-first plane write. The combiner keeps two header sets, and ``hdr_ready``
-falls when both are in use. Within a job, the ``i``-th window write of a
+Every plane exponent of a bin is known once its last inverse frame can
+start, because each follows from recorded maxima and schedules. The
+sequencer sends the bin header with the plane exponents then, before the
+first write to the bin's final plane. The combiner keeps two header sets,
+and ``hdr_ready`` falls when both are in use. Within a job, the ``i``-th window write of a
 bin, counted in FFT output order on any plane, waits until the combiner has
 read ``i + 1`` phases of the previous bin, or ``read_all`` is high. Between
 two jobs the sequencer waits for ``read_all``. After the last write of a

@@ -7,7 +7,7 @@ interface sbk_plane_if;
 
   localparam int WR_PORTS = 2;   // FFT output lanes 0 and 2 hold lags below N_P
 
-  // bin header with its plane exponents, before the bin's first write
+  // bin header with its plane exponents, before the final plane's first write
   logic                                    hdr_valid;
   logic                                    hdr_ready;
   sbk_bin_hdr_t                            hdr;
