@@ -1,0 +1,227 @@
+# =============================================================================
+# tools.mk : simulator, lint and synthesis tool commands
+# =============================================================================
+#
+# Every testbench folder dv/<name>/ holds a tests.mk that the Makefile
+# includes. It adds each test with one line, and may name tests that are
+# known to fail:
+#
+#   $(eval $(call sim_test,NAME,FILES.f,TOP,SEED,DUT,EXTRA,DEFINES,PLUSARGS))
+#   KNOWN_FAILING += NAME
+#
+#   NAME      unique test name, also its folder build/NAME
+#   FILES.f   file list of RTL and testbench, relative to the repository
+#   TOP       testbench top module
+#   SEED      simulator seed, also the seed of the random initial state
+#   DUT       module(s) started from random two-state values
+#   EXTRA     further sources, such as a C++ transaction model (optional)
+#   DEFINES   macro names, such as SBK_LAYOUT_SIZE (optional)
+#   PLUSARGS  run-time plusargs, such as +bins=3 (optional)
+#
+# A test passes when the simulator exits with 0 and the log holds a line that
+# starts with SIM_PASS_MARK. The testbench prints it once every check has run.
+# A check that is a script is added with script_test instead. A test named in
+# KNOWN_FAILING still runs and is reported, but does not fail the run.
+
+# =============================================================================
+# Common settings
+# =============================================================================
+
+BUILD_DIR        ?= build
+NPROC            := $(shell nproc)
+TEST_TIMEOUT     ?= 600
+SIM_PASS_MARK    := TEST PASSED
+MACRO_MODELS_F   := dv/macros/models.f
+RAM_CHECKERS_F   := dv/macros/checkers.f
+CLOCK_GATE       := sbk_clock_gate
+
+# =============================================================================
+# Simulator (Poppy)
+# =============================================================================
+
+SIM              := poppy
+SIM_VERSION      := $(SIM) --version
+SIM_FLAGS        := sim --timescale 1ns/1ps --stop-after-errors 20
+
+# Run from the test's own folder, see work_dir
+# $(call sim_cmd,FILES.f,TOP,SEED,DUT,EXTRA,DEFINES,PLUSARGS)
+sim_cmd = $(SIM) $(SIM_FLAGS) \
+  --cache cache \
+  $(addprefix +define+,$(6)) \
+  -f $(MACRO_MODELS_F) \
+  -f $(RAM_CHECKERS_F) \
+  -f $(1) \
+  $(5) \
+  --top $(2) \
+  --seed $(3) \
+  --two-state=random:$(3) \
+  $(addprefix --two-state-module ,$(4)) \
+  $(7)
+
+# =============================================================================
+# Verilator build of the same testbench, with coverage
+# =============================================================================
+
+VERILATOR        := verilator
+VERILATOR_VERSION := $(VERILATOR) --version
+VLT_SIM_FLAGS    := --binary --timing --assert --timescale 1ns/1ps \
+                    --coverage-line --coverage-user \
+                    -Wno-fatal -Wno-lint -Wno-style \
+                    --x-assign unique --x-initial unique \
+                    -j $(NPROC) --build-jobs $(NPROC)
+
+# $(call vlt_build_cmd,FILES.f,TOP,EXTRA,DEFINES,DIR)
+vlt_build_cmd = $(VERILATOR) $(VLT_SIM_FLAGS) \
+  $(addprefix +define+,$(4)) \
+  -Mdir $(5)/verilator \
+  -o sim \
+  -f $(MACRO_MODELS_F) \
+  -f $(RAM_CHECKERS_F) \
+  -f $(1) \
+  $(3) \
+  --top-module $(2)
+
+# Run from the test's own folder
+# $(call vlt_run_cmd,SEED,PLUSARGS)
+vlt_run_cmd = verilator/sim \
+  +verilator+seed+$(1) \
+  +verilator+rand+reset+2 \
+  +verilator+coverage+file+coverage.dat \
+  $(2)
+
+# =============================================================================
+# Lint (Verilator and slang)
+# =============================================================================
+
+VLT_LINT_FLAGS   := --lint-only -Wall lint/waivers.vlt
+SLANG            := slang
+SLANG_VERSION    := $(SLANG) --version
+SLANG_FLAGS      := -f lint/slang.opts
+
+# $(call vlt_lint_cmd,FILES.f,TOP,DEFINES)
+vlt_lint_cmd = $(VERILATOR) $(VLT_LINT_FLAGS) \
+  $(addprefix +define+,$(3)) \
+  -f $(MACRO_MODELS_F) \
+  -f $(1) \
+  --top-module $(2)
+
+# $(call slang_lint_cmd,FILES.f,TOP,DEFINES)
+slang_lint_cmd = $(SLANG) $(SLANG_FLAGS) \
+  $(addprefix -D ,$(3)) \
+  -f $(MACRO_MODELS_F) \
+  -f $(1) \
+  --top $(2)
+
+# =============================================================================
+# Elaboration check (gatesyn)
+# =============================================================================
+
+SYN              := gatesyn
+SYN_VERSION      := $(SYN) --version
+
+# The macro models are read as trusted files, so the check judges only the
+# project's own RTL and sees the macros as fixed cells.
+# $(call elab_cmd,FILES.f,TOP,DEFINES)
+elab_cmd = $(SYN) lint \
+  --top $(2) \
+  --rules chip \
+  --no-latches \
+  --blackbox $(CLOCK_GATE) \
+  $(addprefix --ours ,$(shell grep -v '^\s*\(//\|$$\)' $(MACRO_MODELS_F))) \
+  $(addprefix -D ,$(3)) \
+  -f $(1)
+
+# =============================================================================
+# Other flow tools, versions only
+# =============================================================================
+
+EQ               := eqcheck
+EQ_VERSION       := $(EQ) --version
+PNR              := laypnr
+PNR_VERSION      := $(PNR) -version
+
+# Tools that lint, elab and test need, and every version line
+CI_TOOLS         := $(SIM) $(SYN) $(VERILATOR) $(SLANG)
+TOOL_VERSIONS    := "$(SIM_VERSION)" "$(SYN_VERSION)" "$(EQ_VERSION)" "$(PNR_VERSION)" \
+                    "$(VERILATOR_VERSION)" "$(SLANG_VERSION)"
+
+# =============================================================================
+# Test definition
+# =============================================================================
+
+TESTS            :=
+KNOWN_FAILING    :=
+
+# The simulator leaves compiler scratch files in its working folder, so each
+# test runs in build/NAME, which links every top-level entry of the tree and
+# keeps the repository's relative paths valid there.
+SOURCE_ENTRIES    = $(filter-out build,$(notdir $(wildcard $(CURDIR)/*)))
+work_dir          = mkdir -p $(1) && \
+                    for entry in $(SOURCE_ENTRIES); do ln -sfn $(CURDIR)/$$$$entry $(1)/$$$$entry; done
+
+# $(call sim_test,NAME,FILES.f,TOP,SEED,DUT,EXTRA,DEFINES,PLUSARGS)
+define sim_test
+$(if $(strip $(5)),,$(error test $(1): no DUT module for the random initial state))
+$(if $(filter $(1),$(TESTS)),$(error test $(1) is defined twice))
+TESTS += $(1)
+
+.PHONY: test-$(1) build-$(1) vsim-$(1)
+
+$(BUILD_DIR)/$(1)/result: FORCE
+	@rm -rf $(BUILD_DIR)/$(1)/result $(BUILD_DIR)/$(1)/sim.log
+	@$(call work_dir,$(BUILD_DIR)/$(1))
+	@status=0; \
+	cd $(BUILD_DIR)/$(1) && \
+	if ! scripts/find_module.sh "$(5)" $(2) > sim.log 2>&1; then \
+	  echo "FAIL DUT module missing, see sim.log" > result; \
+	  exit 0; \
+	fi; \
+	timeout $(TEST_TIMEOUT) $(call sim_cmd,$(2),$(3),$(4),$(5),$(6),$(7),$(8)) \
+	  > sim.log 2>&1 || status=$$$$?; \
+	if [ $$$$status -eq 124 ]; then \
+	  echo "FAIL timed out after $(TEST_TIMEOUT) s" > result; \
+	elif [ $$$$status -ne 0 ]; then \
+	  echo "FAIL simulator exit $$$$status" > result; \
+	elif ! grep -q '^$(SIM_PASS_MARK)' sim.log; then \
+	  echo "FAIL no '$(SIM_PASS_MARK)' line in the log" > result; \
+	else \
+	  echo "PASS" > result; \
+	fi
+
+test-$(1): $(BUILD_DIR)/$(1)/result
+	@echo "$(1): $$$$(cat $$<) ($(BUILD_DIR)/$(1)/sim.log)"
+	@grep -q '^PASS' $$<
+
+build-$(1):
+	@$(call work_dir,$(BUILD_DIR)/$(1))
+	cd $(BUILD_DIR)/$(1) && $(call sim_cmd,$(2),$(3),$(4),$(5),$(6),$(7),$(8)) --lint-only
+
+vsim-$(1):
+	@$(call work_dir,$(BUILD_DIR)/$(1))
+	cd $(BUILD_DIR)/$(1) && $(call vlt_build_cmd,$(2),$(3),$(6),$(7),.)
+	cd $(BUILD_DIR)/$(1) && $(call vlt_run_cmd,$(4),$(8)) | tee vsim.log
+	@grep -q '^$(SIM_PASS_MARK)' $(BUILD_DIR)/$(1)/vsim.log
+endef
+
+# A check that is a script, such as a NumPy comparison, runs from the
+# repository and passes when the command exits with 0.
+# $(call script_test,NAME,COMMAND,PREREQUISITES)
+define script_test
+$(if $(filter $(1),$(TESTS)),$(error test $(1) is defined twice))
+TESTS += $(1)
+
+.PHONY: test-$(1)
+
+$(BUILD_DIR)/$(1)/result: $(3) FORCE
+	@rm -f $$@
+	@mkdir -p $$(@D)
+	@if timeout $(TEST_TIMEOUT) $(2) > $$(@D)/sim.log 2>&1; then \
+	  echo "PASS" > $$@; \
+	else \
+	  echo "FAIL check exit $$$$?" > $$@; \
+	fi
+
+test-$(1): $(BUILD_DIR)/$(1)/result
+	@echo "$(1): $$$$(cat $$<) ($(BUILD_DIR)/$(1)/sim.log)"
+	@grep -q '^PASS' $$<
+endef
