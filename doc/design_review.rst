@@ -1,0 +1,180 @@
+..
+   ==========================================================================
+   design_review.rst : review findings on the architecture
+   ==========================================================================
+
+=============================
+Springbok-ACQ Design Review
+=============================
+
+The architecture was reviewed before design work by reviewers who took no
+part in it and were given only the requirements and the plan. Each finding
+below was shown with a concrete failing case, and the architecture was
+changed before any RTL was written. A finding that has no test yet is marked
+"not yet covered", and its row is updated when the covering test lands.
+
+1. Severity
+===========
+
+The severity of a finding is graded as follows.
+
+.. table:: Severity grades
+
+   ======== ==================================================================
+   Grade    Meaning
+   ======== ==================================================================
+   High     Wrong records, a hang or a missed acceptance target
+   Medium   Wrong results in a narrower case, or a budget that cannot be met
+   ======== ==================================================================
+
+2. Findings on the Plan
+=======================
+
+The first review covered ordinary operation, limits, errors, mode changes
+and the budgets. Its findings and their fixes are listed below.
+
+.. list-table:: Findings of the first review
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-1
+     - A dual job transforms both replicas first, and the noise pass then
+       overwrites one half of the code-spectrum store with the noise code,
+       so every bin correlates one channel against the noise code.
+     - High
+     - The noise pass runs before the replicas are transformed.
+     - Not yet covered
+   * - DR-2
+     - With the minority sum added instead of subtracted, L5 pilot
+       alignment 8 at K = 10 yields 6A instead of 10A, with the noise weight
+       raised from 10 to 42 (a loss of 10.7 dB).
+     - High
+     - Y_p is formed as R_sum minus twice the window's minority sum, and the
+       reported combination is corrected for its sign.
+     - Not yet covered
+   * - DR-3
+     - In full code space, block 0 is summed before the exponent of block 19
+       is known, and 20 values of \|R\|^2 need 40 bits in a 36-bit plane word.
+     - Medium
+     - Sums are floats with a running exponent per bin and a specified
+       rounding.
+     - Not yet covered
+   * - DR-4
+     - The combiner is still reading bin b when the first inverse frame of
+       bin b+1 fixes its plane exponent, so the remaining phases of bin b
+       are aligned with the wrong shift.
+     - Medium
+     - Plane exponents and shifts are kept in two per-bin sets, and a set
+       is released when the bin's last phase is read.
+     - Not yet covered
+   * - DR-5
+     - Cold start on one channel at 38 dB-Hz with K = 1 over 20 blocks
+       detects only 87 to 90 percent of trials against the 95 percent
+       target.
+     - High
+     - Full-code-space K = 1 can sum both channels non-coherently.
+     - Not yet covered
+   * - DR-6
+     - The noise pass measures the mean of \|R\|^2, which is twice
+       sigma_n^2, so a threshold taken from the lead paper unchanged gives a
+       false-alarm rate 2,400 times too low, and a 64-phase mean spreads the
+       rate by a factor of three.
+     - High
+     - The threshold is T times the mean, and the mean is taken over all
+       N_P lags.
+     - Not yet covered
+   * - DR-7
+     - A job of context B is admitted on slot 1 while an earlier joined
+       capture of context A overwrites slot 1, and B's later bins run on
+       A's samples without an error.
+     - High
+     - Slots carry a state and an owning context. A descriptor can name only
+       a valid slot of its own context, and a capture into a slot that is
+       not free is refused.
+     - Not yet covered
+   * - DR-8
+     - A short core reset leaves the front-end write pointer at 6, so a
+       capture that starts right after it stores stale samples, and a
+       front-end reset moves a gray pointer by two bits.
+     - High
+     - Resets cross by request and acknowledge, both pointers are held at
+       zero until both sides acknowledge, resets have a minimum length, and
+       captures are refused until the crossing completes.
+     - Not yet covered
+   * - DR-9
+     - A job is aborted after the combiner has read part of its last plane,
+       and the next job's sequencer waits for phases that will never be
+       read, so the engine hangs.
+     - High
+     - A kill marks the victim bin as read in both interlocks.
+     - Not yet covered
+   * - DR-10
+     - An AXI error on a speculative burst of bin b+1 ends the job before or
+       after bin b commits depending on latency. A full ring holds one
+       record while an abort of three queued jobs needs four.
+     - Medium
+     - Bursts carry their bin, earlier bins commit, the record names the
+       failing bin, errors on killed work are ignored, and queue entries
+       stay allocated until their record is written.
+     - Not yet covered
+   * - DR-11
+     - A full use-case-1 job takes about 5 M cycles and a cold-start trial
+       about 10 M, which cannot run in the per-landing test time.
+     - Medium
+     - The test target runs short jobs and a short bin-time measurement.
+       Full jobs and statistics run in a separate acceptance target.
+     - Not yet covered
+
+3. Findings on the Revised Plan
+===============================
+
+Four further cases were found by reading the revised plan. They are listed
+below with their fixes.
+
+.. list-table:: Findings on the revised plan
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R2-1
+     - A snapshot slot is released and captured again, or a code set is
+       rewritten, while a queued job still names it, so the job runs on
+       other data than it was submitted with.
+     - High
+     - A release or code write is refused with PSLVERR while an allocated
+       queue entry names the slot or the set.
+     - Not yet covered
+   * - R2-2
+     - A bin that overflows is run again with the safe schedule, but which
+       later bins commit before the retry, and with which replica spectra,
+       depends on the other contexts' traffic, so a record differs from a
+       solo run.
+     - High
+     - Replicas always use the safe schedule, and a discarded bin runs
+       again before any later bin of its job commits, so bins commit in
+       index order.
+     - Not yet covered
+   * - R2-3
+     - A result-ring write fails on the AXI port and the failure cannot be
+       reported in a record.
+     - Medium
+     - None yet. Ring writes over AXI are a later release and are not
+       built.
+     - Not yet covered
+   * - R2-4
+     - Reads outstanding at a core reset return after it and are taken as
+       samples of the next job.
+     - High
+     - After a core reset the AXI master issues no read and discards every
+       read beat for 4,096 cycles. The system must keep read latency below
+       that bound.
+     - Not yet covered

@@ -1,0 +1,193 @@
+..
+   ==========================================================================
+   verification.rst : test plan, test organisation and checks
+   ==========================================================================
+
+==================================
+Springbok-ACQ Verification Plan
+==================================
+
+The block is verified by self-checking SystemVerilog testbenches that run
+in the simulator from a random initial state with assertions on. Expected
+values come from the fixed-point transaction model in ``dv/model`` or from
+an independent NumPy computation, never from the design. The top-level
+testbench drives the ports of ``sbk_top_rx`` and ``sbk_top_ax``, and only
+the hardest units get a testbench of their own. The same testbenches also
+build under Verilator, which measures line and branch coverage.
+
+1. Checks Run in CI
+===================
+
+CI runs ``make lint elab test`` on every landing. The three targets are
+described in the following table.
+
+.. table:: CI targets
+
+   ======== ==================================================================
+   Target   Check
+   ======== ==================================================================
+   lint     Verilator ``-Wall`` and slang on both builds, at the full size and
+            with ``SBK_LAYOUT_SIZE``, with the macro models as the RAMs
+   elab     Synthesis elaboration of both builds at both sizes, refusing any
+            latch outside ``sbk_clock_gate``, combinational loop, undriven
+            net or net with several drivers
+   test     Every test of every testbench folder, in parallel
+   ======== ==================================================================
+
+Every Verilator waiver is in ``lint/waivers.vlt`` with its reason, and slang
+runs with the options in ``lint/slang.opts``. A lint or elaboration step
+fails when its file list is missing.
+
+2. Test Organisation
+====================
+
+2.1 Folders
+-----------
+
+Each testbench has a folder ``dv/NAME`` with its file list and a
+``tests.mk`` fragment. The shared environment classes are in ``dv/tb``,
+the transaction model in ``dv/model`` and the bound checker modules in
+``dv/checkers``. Test inputs that the project writes are kept in
+``dv/tests/cases``, and files taken from elsewhere in ``dv/tests/fixtures``.
+The macro models and the RAM wrapper assertions in ``dv/macros`` are added
+to every simulation, so file lists name only RTL and testbench files.
+
+2.2 Test fragments
+------------------
+
+The Makefile includes every ``dv/*/tests.mk``. A fragment adds one test
+per line with the ``sim_test`` function and can name tests that are known
+to fail::
+
+    $(eval $(call sim_test,fft_random_s7,dv/fft/tb_fft.f,tb_fft,7,sbk_fft,,,+frames=6))
+    KNOWN_FAILING += fft_random_s7
+
+The arguments of ``sim_test`` are listed below. Empty trailing arguments
+can be left out.
+
+.. table:: Arguments of sim_test
+
+   ========= ===============================================================
+   Argument  Meaning
+   ========= ===============================================================
+   NAME      Test name, unique over the tree, and its folder under build/
+   FILES.f   File list, with paths relative to the repository
+   TOP       Testbench top module
+   SEED      Simulator seed, also the seed of the random initial state
+   DUT       Modules whose instances start from random two-state values
+   EXTRA     Further sources, such as the C++ transaction model
+   DEFINES   Macro names, such as SBK_LAYOUT_SIZE
+   PLUSARGS  Run-time plusargs
+   ========= ===============================================================
+
+A check that is a script, such as a NumPy comparison of a test's dumped
+frames, is added with ``script_test``. It takes the test name, the command,
+run from the repository, and optional prerequisites such as the result of
+the simulation that writes its input::
+
+    $(eval $(call script_test,fft_full_s1_numpy,$(FFT_NUMPY_CHECK),build/fft_full_s1/result))
+
+The command passes when it exits with 0. Because make splits arguments at
+commas, a command that holds a comma is put in a variable first.
+
+A C or C++ model is compiled as C++ by Verilator, so every function that it
+exports to the testbench is declared ``extern "C"``.
+
+2.3 Pass criterion
+------------------
+
+A test passes when the simulator exits with status 0 and the log holds a
+line that begins with ``TEST PASSED``. The testbench prints that line only
+after every check has run. An ``$error``, a failed assertion, a missing
+line or a run longer than 600 s fails the test.
+
+2.4 Random initial state and seeds
+----------------------------------
+
+Every register and memory of the DUT modules starts from random two-state
+values drawn from the test's seed, so nothing can rely on an initial value.
+The testbench part runs in four states. Each test has one fixed seed, and a
+fragment that wants several seeds adds one test per seed with the seed in
+its name.
+
+3. Running Tests
+================
+
+The test targets are listed below. Every output, including the simulator's
+own scratch files, is placed under ``build/NAME``.
+
+.. table:: Test targets
+
+   ============== ==========================================================
+   Target         Action
+   ============== ==========================================================
+   test           Runs every test, up to ``nproc`` at once, and prints one
+                  line per test and a final line ``N passed, M failed``
+   test-NAME      Runs one test and reports its result
+   build-NAME     Compiles one test without running it
+   vsim-NAME      Builds and runs the same test under Verilator with line,
+                  branch and cover-point coverage into build/NAME
+   ============== ==========================================================
+
+``make test`` exits with a non-zero status when any test fails that is not
+known to fail, and when no test is defined.
+
+4. Known Issues
+===============
+
+A test that fails when it first lands stays in the suite and is added to
+``KNOWN_FAILING`` in its fragment. It still runs on every landing. Its
+result is printed as ``KNOWN ISSUE`` and is not counted in ``M``, so it does
+not fail CI. A known-failing test that passes is reported so that it can
+be taken off the list. Every entry also stands in the known-issues list of
+the README with its reason, beside missed targets and features not yet
+built.
+
+5. Test Plan
+============
+
+The features, invariants and corner cases that verification must show are
+listed below with their tests. Rows marked "not yet covered" have no test in
+the suite yet.
+
+.. table:: Test plan
+
+   ================================================= ==========================
+   Item                                              Test
+   ================================================= ==========================
+   RAM wrappers on every macro kind and in flops     ram_wrappers_s1, _s2
+   Hypothesis count equals the documents' formulas   not yet covered
+   Correct combination equals the coherent sum       not yet covered
+   FFT/IFFT round trip within its exponent bound     not yet covered
+   Data secondary-code boundary inside the K-block   not yet covered
+   Code-Doppler slip of one sample over ten periods  not yet covered
+   Window wrapping the code period                   not yet covered
+   Exponent overflow on a strong signal, one context not yet covered
+   Abort while the combiner buffer fills             not yet covered
+   Each reset alone, in mid-traffic, then an access  not yet covered
+   Use case 1: 76 hypotheses, bit-exact records      not yet covered
+   Use case 1: bin time, offload build               not yet covered
+   Use case 3: 4:2:1:1 shares and re-acquisition     not yet covered
+   Use case 3: isolation under abort, timeout, error not yet covered
+   ================================================= ==========================
+
+Statistical acceptance (false-alarm rate, cold-start detection and the
+statistic's error against NumPy) and full-length jobs run outside CI. Their
+target is not built yet.
+
+6. Mutants
+==========
+
+Thirty one-line faults are drawn once across the unit folders by
+``scripts/draw_mutants.py``, half of them on control lines. The draw uses
+``shuf`` with a fixed random source, so it can be repeated, and each site
+takes its fault from a fixed list of operators. The table
+``dv/mutants/mutants.tsv`` holds each row's id, file, line, old text, new
+text and covering test. Control rows have ids ``C01`` to ``C15`` and the
+others ``O01`` to ``O15``.
+
+The table is committed before any run, and later draws only add rows
+(``--add``). A row leaves the table only if it does not build or its line
+is gone. ``scripts/run_mutants.sh`` applies each mutant to a copy of the
+tree under ``build/mutants``, compiles its test first and then runs it. A
+compile failure is reported as a build error, never as a kill.

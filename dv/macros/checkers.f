@@ -1,0 +1,2 @@
+dv/macros/sbk_ram_sp_checker.sv
+dv/macros/sbk_ram_tp_checker.sv
