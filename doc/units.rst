@@ -105,6 +105,11 @@ beats of its request, and the error reaches the scheduler with that tag.
 In the receiver build the ingest reads the named slot, or slot 0 then slot
 1 for a joined snapshot, at eight samples a cycle.
 
+Samples fill the low lanes of a beat, and only the first and last beats of
+a request can be partial. Every accepted request ends with exactly one beat
+marked last. A killed request can be ended early by a single zero sample
+marked last, which the wipe discards.
+
 3.3 Capture
 -----------
 
@@ -161,7 +166,9 @@ flags, forced to 0 when the bin ran with the safe schedule.
 --------
 
 A kill pulse names a job and a first bin. Every unit drops the work of
-that job with that bin or a later one that it holds at the pulse. A frame
+that job with that bin or a later one that it holds at the pulse. With
+``whole_job`` set the noise pass and every bin of the job are dropped. The
+tag's noise bit is set only together with ``whole_job``. A frame
 already in the FFT finishes under its killed flag and is discarded at the
 output. A source cut short finishes its frame with zeros under the killed
 flag, because frames are atomic. Commands accepted after the pulse are
