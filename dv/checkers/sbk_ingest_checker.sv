@@ -1,0 +1,331 @@
+// =============================================================================
+// sbk_ingest_checker.sv : snapshot stream, AXI and sample FIFO assertions
+// =============================================================================
+
+// Each build drives only its own half of the ports.
+/* verilator lint_off UNUSEDSIGNAL */
+module sbk_ingest_checker
+  import sbk_pkg::*;
+#(
+  parameter bit OFFLOAD = 1'b1
+) (
+  input logic                                   clk,
+  input logic                                   rst_n,
+  input logic                                   kill_valid,
+
+  // snapshot requests and beats
+  input logic                                   req_valid,
+  input logic                                   req_ready,
+  input sbk_read_req_t                          req,
+  input logic                                   beat_valid,
+  input logic                                   beat_ready,
+  input sbk_tag_t                               beat_tag,
+  input logic [INGEST_BEAT-1:0][2*SAMPLE_W-1:0] beat_samples,
+  input logic [3:0]                             beat_count,
+  input logic                                   beat_last,
+  input logic                                   beat_error,
+
+  // AXI read channels, offload build
+  input logic                                   arvalid,
+  input logic                                   arready,
+  input logic [AXI_ID_W-1:0]                    arid,
+  input logic [AXI_ADDR_W-1:0]                  araddr,
+  input logic [7:0]                             arlen,
+  input logic [2:0]                             arsize,
+  input logic [1:0]                             arburst,
+  input logic                                   rvalid,
+  input logic                                   rready,
+  input logic                                   rlast,
+  input logic                                   quiet,
+  input logic [4:0]                             bursts_in_flight,
+  input logic                                   land,
+  input logic                                   land_final,
+
+  // sample FIFO and slot store, receiver build
+  input logic                                   fe_clk,
+  input logic                                   fe_rst_n,
+  input logic                                   fe_push,
+  input logic                                   fifo_full,
+  input logic [3:0]                             write_gray,
+  input logic [3:0]                             read_gray,
+  input logic [1:0]                             store_write,
+  input logic [1:0]                             store_read,
+  input logic                                   capture_done
+);
+
+  localparam int TRACK   = 8;
+  localparam int TRACK_W = $clog2(TRACK);
+
+  // ===========================================================================
+  // Snapshot stream
+  // ===========================================================================
+
+  assert_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat_tag
+  ) && $stable(
+      beat_samples
+  ) && $stable(
+      beat_count
+  ) && $stable(
+      beat_last
+  ) && $stable(
+      beat_error
+  ))
+  else $error("sbk_ingest: beat changed while stalled");
+
+  assert_beat_count :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    beat_valid |-> beat_count >= 4'd1 && beat_count <= 4'(INGEST_BEAT)
+  )
+  else $error("sbk_ingest: beat of %0d samples", beat_count);
+
+  assert_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !req_ready)
+  else $error("sbk_ingest: request accepted in reset");
+
+  assert_reset_empty :
+  assert property (@(posedge clk) $rose(rst_n) |-> !beat_valid)
+  else $error("sbk_ingest: beat in the first cycle after reset");
+
+  // Every accepted request ends with one last beat. Its beats carry its tag
+  // and add up to its count, unless a kill ended it early.
+  sbk_tag_t [TRACK-1:0]               track_tag;
+  logic [TRACK-1:0][SNAP_IDX_W-1:0]   track_count;
+  logic [TRACK-1:0]                   track_killed;
+  logic [TRACK_W:0]                   track_write;
+  logic [TRACK_W:0]                   track_read;
+  logic [SNAP_IDX_W:0]                delivered;
+  logic [TRACK_W-1:0]                 head;
+  logic                               beat_done;
+
+  assign head      = track_read[TRACK_W-1:0];
+  assign beat_done = beat_valid && beat_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_write  <= '0;
+      track_read   <= '0;
+      track_killed <= '0;
+      delivered    <= '0;
+    end else begin
+      if (kill_valid) track_killed <= '1;
+      if (req_valid && req_ready) begin
+        track_tag[track_write[TRACK_W-1:0]]    <= req.tag;
+        track_count[track_write[TRACK_W-1:0]]  <= req.count;
+        track_killed[track_write[TRACK_W-1:0]] <= kill_valid;
+        track_write                            <= track_write + 1'b1;
+      end
+      if (beat_done) begin
+        delivered <= beat_last ? '0 : delivered + (SNAP_IDX_W + 1)'(beat_count);
+        if (beat_last) track_read <= track_read + 1'b1;
+      end
+    end
+  end
+
+  assert_beat_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> track_write != track_read)
+  else $error("sbk_ingest: beat with no request");
+
+  assert_beat_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_tag == track_tag[head])
+  else $error("sbk_ingest: beat tag differs from its request");
+
+  assert_beat_total :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    beat_valid |-> delivered + (SNAP_IDX_W + 1)'(beat_count) <= (SNAP_IDX_W + 1)'(track_count[head])
+  )
+  else $error("sbk_ingest: more samples than requested");
+
+  assert_beats_per_request :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    beat_valid && beat_last && !track_killed[head]
+      |-> delivered + (SNAP_IDX_W + 1)'(beat_count) == (SNAP_IDX_W + 1)'(track_count[head])
+  )
+  else $error("sbk_ingest: request ended short");
+
+  assert_track_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) (track_write - track_read) <= (TRACK_W + 1)'(TRACK))
+  else $error("sbk_ingest: checker tracks too many requests");
+
+  if (OFFLOAD) begin : g_axi
+
+    // =========================================================================
+    // AXI read master
+    // =========================================================================
+
+    assert_ar_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+        araddr
+    ) && $stable(
+        arlen
+    ) && $stable(
+        arsize
+    ) && $stable(
+        arburst
+    ) && $stable(
+        arid
+    ))
+    else $error("sbk_ingest: AR changed while stalled");
+
+    assert_ar_fields :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      arvalid |-> arid == '0 && arlen == 8'd15 && arsize == 3'd4 && arburst == 2'b01
+        && araddr[7:0] == 8'h00
+    )
+    else $error("sbk_ingest: AR burst %h len %0d size %0d", araddr, arlen, arsize);
+
+    assert_rready_high :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> rready)
+    else $error("sbk_ingest: RREADY low out of reset");
+
+    assert_reset_low :
+    assert property (@(posedge clk) !rst_n |=> !rready && !arvalid)
+    else $error("sbk_ingest: RREADY or ARVALID after a reset cycle");
+
+    assert_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !arvalid)
+    else $error("sbk_ingest: read issued while stale beats may return");
+
+    assert_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) bursts_in_flight <= 5'd16)
+    else $error("sbk_ingest: %0d bursts in flight", bursts_in_flight);
+
+    assert_r_expected :
+    assert property (@(posedge clk) disable iff (!rst_n) rvalid && !quiet |-> land)
+    else $error("sbk_ingest: R beat with no burst outstanding");
+
+    assert_rlast :
+    assert property (@(posedge clk) disable iff (!rst_n) land |-> rlast == land_final)
+    else $error("sbk_ingest: RLAST out of place");
+
+    cover_full_flight :
+    cover property (@(posedge clk) disable iff (!rst_n) bursts_in_flight == 5'd16);
+
+  end else begin : g_fifo
+
+    // =========================================================================
+    // Sample FIFO and slot store
+    // =========================================================================
+
+    // A pointer moves by one Gray step, or is cleared while the link is down.
+    assert_write_gray :
+    assert property (@(posedge fe_clk) disable iff (!fe_rst_n) $countones(
+        write_gray ^ $past(write_gray)
+    ) <= 1 || write_gray == '0)
+    else $error("sbk_ingest: write pointer jumped");
+
+    assert_read_gray :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        read_gray ^ $past(read_gray)
+    ) <= 1 || read_gray == '0)
+    else $error("sbk_ingest: read pointer jumped");
+
+    assert_fifo_no_overflow :
+    assert property (@(posedge fe_clk) disable iff (!fe_rst_n) fe_push |-> !fifo_full)
+    else $error("sbk_ingest: sample FIFO full while linked");
+
+    assert_store_single_port :
+    assert property (@(posedge clk) disable iff (!rst_n) (store_write & store_read) == '0)
+    else $error("sbk_ingest: slot written and read in one cycle");
+
+    assert_done_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) capture_done |=> !capture_done)
+    else $error("sbk_ingest: capture done held");
+
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+`ifdef SBK_TB_RX
+
+bind sbk_ingest_rx sbk_ingest_checker #(
+  .OFFLOAD(1'b0)
+) u_ingest_checker (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .kill_valid       (kill.valid),
+  .req_valid        (snap.req_valid),
+  .req_ready        (snap.req_ready),
+  .req              (snap.req),
+  .beat_valid       (snap.beat_valid),
+  .beat_ready       (snap.beat_ready),
+  .beat_tag         (snap.beat_tag),
+  .beat_samples     (snap.beat_samples),
+  .beat_count       (snap.beat_count),
+  .beat_last        (snap.beat_last),
+  .beat_error       (snap.beat_error),
+  .arvalid          (1'b0),
+  .arready          (1'b0),
+  .arid             ('0),
+  .araddr           ('0),
+  .arlen            ('0),
+  .arsize           ('0),
+  .arburst          ('0),
+  .rvalid           (1'b0),
+  .rready           (1'b0),
+  .rlast            (1'b0),
+  .quiet            (1'b0),
+  .bursts_in_flight ('0),
+  .land             (1'b0),
+  .land_final       (1'b0),
+  .fe_clk           (fe_clk),
+  .fe_rst_n         (fe_rst_n),
+  .fe_push          (fe.valid && fe_open),
+  .fifo_full        (fifo_full),
+  .write_gray       (u_fifo.write_gray),
+  .read_gray        (u_fifo.read_gray),
+  .store_write      (write_busy),
+  .store_read       (read_en),
+  .capture_done     (capture.done)
+);
+
+`else
+
+bind sbk_ingest_ax sbk_ingest_checker #(
+  .OFFLOAD(1'b1)
+) u_ingest_checker (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .kill_valid       (kill.valid),
+  .req_valid        (snap.req_valid),
+  .req_ready        (snap.req_ready),
+  .req              (snap.req),
+  .beat_valid       (snap.beat_valid),
+  .beat_ready       (snap.beat_ready),
+  .beat_tag         (snap.beat_tag),
+  .beat_samples     (snap.beat_samples),
+  .beat_count       (snap.beat_count),
+  .beat_last        (snap.beat_last),
+  .beat_error       (snap.beat_error),
+  .arvalid          (axi.arvalid),
+  .arready          (axi.arready),
+  .arid             (axi.arid),
+  .araddr           (axi.araddr),
+  .arlen            (axi.arlen),
+  .arsize           (axi.arsize),
+  .arburst          (axi.arburst),
+  .rvalid           (axi.rvalid),
+  .rready           (axi.rready),
+  .rlast            (axi.rlast),
+  .quiet            (quiet),
+  .bursts_in_flight (slot_alloc - slot_land),
+  .land             (land),
+  .land_final       (land_beat == 4'd15),
+  .fe_clk           (1'b0),
+  .fe_rst_n         (1'b0),
+  .fe_push          (1'b0),
+  .fifo_full        (1'b0),
+  .write_gray       ('0),
+  .read_gray        ('0),
+  .store_write      ('0),
+  .store_read       ('0),
+  .capture_done     (1'b0)
+);
+
+`endif

@@ -1,0 +1,107 @@
+// =============================================================================
+// sbk_ingest_link.sv : reset request and acknowledge between clock domains
+// =============================================================================
+
+module sbk_ingest_link (
+  input  logic clk,
+  input  logic rst_n,
+  input  logic fe_clk,
+  input  logic fe_rst_n,
+  output logic core_linked,
+  output logic core_open,
+  output logic fe_open
+);
+
+  // Each side raises its request while in reset and keeps it until the
+  // other side acknowledges, then waits for the acknowledge to fall. The
+  // acknowledge follows the other side's request, so every reset of either
+  // domain, however short, is seen by both. The front end links only after
+  // the core has, so no sample older than the core's linked bit is stored.
+
+  logic core_request;
+  logic core_wait;
+  logic core_ack;
+  logic fe_request;
+  logic fe_wait;
+  logic fe_ack;
+  logic fe_linked;
+
+  logic fe_request_sync;
+  logic fe_ack_sync;
+  logic core_request_sync;
+  logic core_ack_sync;
+  logic core_linked_sync;
+
+  // ===========================================================================
+  // Crossings
+  // ===========================================================================
+
+  sbk_sync #(
+    .WIDTH(2)
+  ) u_to_core (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .d     ({fe_request, fe_ack}),
+    .q     ({fe_request_sync, fe_ack_sync})
+  );
+
+  sbk_sync #(
+    .WIDTH(3)
+  ) u_to_fe (
+    .clk   (fe_clk),
+    .rst_n (fe_rst_n),
+    .d     ({core_request, core_ack, core_linked}),
+    .q     ({core_request_sync, core_ack_sync, core_linked_sync})
+  );
+
+  // A reset of the other side closes the FIFO as soon as its request
+  // arrives, which is before that side's zeroed pointer can, because the
+  // pointers cross through one more stage than the requests.
+  assign core_open = core_linked && !fe_request_sync;
+  assign fe_open   = fe_linked && !core_request_sync;
+
+  // ===========================================================================
+  // Core side
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      core_request <= 1'b1;
+      core_wait    <= 1'b0;
+      core_ack     <= 1'b0;
+      core_linked  <= 1'b0;
+    end else begin
+      core_ack <= fe_request_sync;
+      if (core_request && fe_ack_sync) begin
+        core_request <= 1'b0;
+        core_wait    <= 1'b1;
+      end else if (core_wait && !fe_ack_sync) begin
+        core_wait <= 1'b0;
+      end
+      core_linked <= !core_request && !core_wait && !fe_request_sync && !core_ack;
+    end
+  end
+
+  // ===========================================================================
+  // Front-end side
+  // ===========================================================================
+
+  always_ff @(posedge fe_clk) begin
+    if (!fe_rst_n) begin
+      fe_request <= 1'b1;
+      fe_wait    <= 1'b0;
+      fe_ack     <= 1'b0;
+      fe_linked  <= 1'b0;
+    end else begin
+      fe_ack <= core_request_sync;
+      if (fe_request && core_ack_sync) begin
+        fe_request <= 1'b0;
+        fe_wait    <= 1'b1;
+      end else if (fe_wait && !core_ack_sync) begin
+        fe_wait <= 1'b0;
+      end
+      fe_linked <= !fe_request && !fe_wait && !core_request_sync && !fe_ack && core_linked_sync;
+    end
+  end
+
+endmodule
