@@ -202,7 +202,8 @@ schedules.
    ========== ============================ ============ ============
 
 The output exponent of a frame is its input exponent plus the number of
-scaled stages. The safe schedule cannot saturate when no input component
+scaled stages. Exponents are unsigned and never exceed 66, so they fit the
+7-bit exponent field. The safe schedule cannot saturate when no input component
 exceeds 65,536 in magnitude, which holds for every frame the engine builds.
 
 6. Spectrum Products

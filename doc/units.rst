@@ -62,9 +62,9 @@ that ``Ik`` has finished reading.
 
 The noise pass issues the noise-code frame, ``F0`` of bin 0 and one data
 inverse frame against the noise spectrum. A bin command with ``new_job``
-then issues the data replica and, in dual mode, the pilot replica, each
-after the last inverse frame that reads the half of the code-spectrum store
-that it overwrites. An inverse frame starts only when its spectrum buffer
+then issues the replica of each channel in use (data and pilot in dual
+mode, the pilot alone in pilot mode), each after the last inverse frame
+that reads the half of the code-spectrum store that it overwrites. An inverse frame starts only when its spectrum buffer
 is completely written.
 
 2.3 FFT
@@ -145,8 +145,10 @@ output order and read in natural order for the inverse frame.
 Inverse outputs pass the window filter and are written to the combiner's
 plane for the block and channel, in FFT output order. Only FFT lanes 0 and
 2 can carry lags below ``N_P``, so there are two write ports. During the
-noise pass every lag below ``N_P`` is written, with its lag as index, and
-the combiner sums it instead of storing it.
+noise pass every lag below ``N_P`` is written to plane 0 with its lag as
+index and ``wr_final`` set, and the combiner sums it instead of storing it.
+The noise pass sends a bin header too, with ``tag.noise`` set and the
+inverse frame's exponent as plane 0's exponent.
 
 4.4 Interlock
 -------------
@@ -157,7 +159,10 @@ sequencer sends the bin header with the plane exponents then, before the
 first write to the bin's final plane. The combiner keeps two header sets,
 and ``hdr_ready`` falls when both are in use. Within a job, the ``i``-th window write of a
 bin, counted in FFT output order on any plane, waits until the combiner has
-read ``i + 1`` phases of the previous bin, or ``read_all`` is high. Between
+read ``i + 1`` phases of the previous bin, or ``read_all`` is high.
+``read_count`` counts the phases read of the oldest open bin one at a time,
+and returns to 0 in the cycle after that bin closes, when the next open bin
+becomes the oldest. Between
 two jobs the sequencer waits for ``read_all``. After the last write of a
 bin the sequencer sends the bin end with the OR of the bin's overflow
 flags, forced to 0 when the bin ran with the safe schedule.
