@@ -1,0 +1,363 @@
+// =============================================================================
+// sbk_xmul_checker.sv : assertions on the sequencer and multiplier
+// =============================================================================
+
+module sbk_xmul_checker
+  import sbk_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // slot commands and block commands
+  input logic           slot_ready,
+  input logic           block_valid,
+  input logic           block_ready,
+  input sbk_block_cmd_t block_cmd,
+
+  // wipe frames
+  input logic wipe_ready,
+
+  // FFT input and output
+  input logic                       fft_in_valid,
+  input logic                       fft_in_ready,
+  input sbk_cplx_t      [LANES-1:0] fft_in_data,
+  input sbk_frame_hdr_t             fft_in_hdr,
+  input logic                       fft_in_first,
+  input logic                       fft_in_last,
+  input logic                       fft_out_ready,
+
+  // planes
+  input logic                                      hdr_valid,
+  input logic                                      hdr_ready,
+  input sbk_bin_hdr_t                              hdr,
+  input logic                                      wr_ready,
+  input logic         [      1:0]                  wr_valid,
+  input logic         [      1:0][PLANE_IDX_W-1:0] wr_plane,
+  input logic         [      1:0][    PHASE_W-1:0] wr_index,
+  input sbk_cplx_t    [      1:0]                  wr_data,
+  input logic         [      1:0]                  wr_final,
+  input logic                                      end_valid,
+  input logic                                      end_ready,
+  input sbk_tag_t                                  end_tag,
+  input logic                                      end_overflow,
+  input logic                                      end_killed,
+  input logic         [PHASE_W:0]                  read_count,
+  input logic                                      read_all,
+
+  // code store and kill
+  input logic     code_ready,
+  input logic     kill_valid,
+  input sbk_tag_t kill_tag,
+  input logic     kill_whole_job,
+
+  // internal state of the output side
+  input sbk_tag_t       write_tag,
+  input logic           write_frame_final,
+  input logic           write_frame_done,
+  input logic           queue_push,
+  input logic           queue_full,
+  input logic     [4:0] feed_occupancy
+);
+
+  localparam int BEATS = N / LANES;
+  localparam int BEAT_W = LOG2_N - 2;
+  localparam int FEED_DEPTH = 16;
+  localparam int BLOCK_DEPTH = 8;
+
+  function automatic logic kill_hits(input sbk_tag_t tag);
+    kill_hits = (kill_tag.ctx == tag.ctx) && (kill_tag.job == tag.job)
+             && (kill_whole_job || kill_tag.noise || (!tag.noise && (tag.bin >= kill_tag.bin)));
+  endfunction
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  assert_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !slot_ready && !wipe_ready && !fft_out_ready && !code_ready)
+  else $error("sbk_xmul: a port is ready during reset");
+
+  // ===========================================================================
+  // Payload held under backpressure
+  // ===========================================================================
+
+  assert_block_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    block_valid && !block_ready |=> block_valid && $stable(
+      block_cmd
+  ))
+  else $error("sbk_xmul: block command changed while waiting");
+
+  assert_fft_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fft_in_valid && !fft_in_ready |=> fft_in_valid
+      && $stable(
+      {fft_in_data, fft_in_hdr, fft_in_first, fft_in_last}
+  ))
+  else $error("sbk_xmul: FFT input beat changed while waiting");
+
+  assert_hdr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_valid && !hdr_ready |=> hdr_valid && $stable(
+      hdr
+  ))
+  else $error("sbk_xmul: bin header changed while waiting");
+
+  assert_end_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_valid && !end_ready |=> end_valid && $stable(
+      {end_tag, end_overflow, end_killed}
+  ))
+  else $error("sbk_xmul: bin end changed while waiting");
+
+  for (genvar p = 0; p < 2; p++) begin : g_write_port
+    assert_write_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid[p] && !wr_ready |=> wr_valid[p]
+        && $stable(
+        {wr_plane[p], wr_index[p], wr_data[p], wr_final[p]}
+    ))
+    else $error("sbk_xmul: plane write changed while waiting");
+  end
+
+  assert_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        block_valid,
+        fft_in_valid,
+        hdr_valid,
+        wr_valid,
+        end_valid,
+        slot_ready,
+        wipe_ready,
+        fft_out_ready,
+        code_ready
+      }
+  ))
+  else $error("sbk_xmul: unknown handshake signal");
+
+  // ===========================================================================
+  // FFT input frames
+  // ===========================================================================
+
+  logic [                BEAT_W-1:0] in_beat;
+  logic [$bits(sbk_frame_hdr_t)-2:0] in_fields;
+  logic                              in_fire;
+
+  assign in_fire = fft_in_valid && fft_in_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_beat <= '0;
+    end else if (in_fire) begin
+      in_beat <= in_beat + 1'b1;
+      if (in_beat == '0) in_fields <= fft_in_hdr[$bits(sbk_frame_hdr_t)-1:1];
+    end
+  end
+
+  assert_in_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_fire |-> (fft_in_first == (in_beat == '0)) && (fft_in_last == (in_beat == BEAT_W'(BEATS - 1))))
+  else $error("sbk_xmul: FFT input frame is not %0d beats", BEATS);
+
+  // Every field but the killed flag stays for the whole frame.
+  assert_in_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_fire && (in_beat != '0) |->
+      (fft_in_hdr[$bits(
+      sbk_frame_hdr_t
+  )-1:1] == in_fields))
+  else $error("sbk_xmul: frame header changed inside a frame");
+
+  assert_in_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_fire && fft_in_first |->
+      (fft_in_hdr.inverse == fft_in_hdr.kind[2])
+      && ((fft_in_hdr.kind == FRAME_SIGNAL) || fft_in_hdr.kind[2] || (fft_in_hdr.sched == SCHED_SAFE))
+      && ((fft_in_hdr.kind != FRAME_SIGNAL)
+          || (fft_in_hdr.sched == SCHED_SAFE) || (fft_in_hdr.sched == SCHED_FWD_NOMINAL))
+      && (!fft_in_hdr.kind[2]
+          || (fft_in_hdr.sched == SCHED_SAFE) || (fft_in_hdr.sched == SCHED_INV_NOMINAL)))
+  else $error("sbk_xmul: frame kind and schedule disagree");
+
+  assert_killed_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_fire && fft_in_hdr.killed |-> (fft_in_data == '0))
+  else $error("sbk_xmul: killed beat carries data");
+
+  assert_killed_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_fire && fft_in_hdr.killed && !fft_in_last |=> !in_fire || fft_in_hdr.killed)
+  else $error("sbk_xmul: killed flag fell inside a frame");
+
+  // ===========================================================================
+  // Block commands match forward frames
+  // ===========================================================================
+
+  typedef struct packed {
+    sbk_tag_t       tag;
+    logic [K_W-1:0] block;
+    logic           killed;
+  } block_entry_t;
+
+  block_entry_t block_queue[$];
+  sbk_tag_t     kill_tags  [$];
+  logic         kill_whole [$];
+
+  // A command held on the port across a kill is still taken by the wipe,
+  // which produces its frame for nothing. Such a command is skipped here.
+  function automatic logic killed_before(input sbk_tag_t tag);
+    killed_before = 1'b0;
+    foreach (kill_tags[k]) begin
+      if ((kill_tags[k].ctx == tag.ctx) && (kill_tags[k].job == tag.job)
+          && (kill_whole[k] || kill_tags[k].noise || (!tag.noise && (tag.bin >= kill_tags[k].bin)))) begin
+        killed_before = 1'b1;
+      end
+    end
+  endfunction
+
+  // The queues are simulation state and are updated in place.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_queue.delete();
+    end else begin
+      if (kill_valid) begin
+        foreach (block_queue[e]) if (kill_hits(block_queue[e].tag)) block_queue[e].killed = 1'b1;
+        kill_tags.push_back(kill_tag);
+        kill_whole.push_back(kill_whole_job);
+        if (kill_tags.size() > 4) begin
+          void'(kill_tags.pop_front());
+          void'(kill_whole.pop_front());
+        end
+      end
+      if (in_fire && fft_in_first && (fft_in_hdr.kind == FRAME_SIGNAL) && !fft_in_hdr.killed) begin
+        while ((block_queue.size() != 0) && (block_queue[0].killed || (killed_before(
+            block_queue[0].tag
+        ) && ((block_queue[0].tag != fft_in_hdr.tag) || (block_queue[0].block != fft_in_hdr.block)))
+            )) begin
+          void'(block_queue.pop_front());
+        end
+        if (block_queue.size() == 0) begin
+          $error("sbk_xmul: forward frame without a block command");
+        end else begin
+          if ((block_queue[0].tag != fft_in_hdr.tag) || (block_queue[0].block != fft_in_hdr.block)) begin
+            $error("sbk_xmul: forward frame out of block command order");
+          end
+          void'(block_queue.pop_front());
+        end
+      end
+      if (block_valid && block_ready) begin
+        block_queue.push_back('{tag: block_cmd.tag, block: block_cmd.block, killed: 1'b0});
+        if (block_queue.size() > BLOCK_DEPTH) $error("sbk_xmul: too many block commands ahead");
+      end
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  // ===========================================================================
+  // Interlock
+  // ===========================================================================
+
+  // Bins open in the combiner, oldest first, as its ports show them.
+  typedef struct packed {
+    sbk_tag_t         tag;
+    logic [PHASE_W:0] length;
+  } open_entry_t;
+
+  open_entry_t             open_bins    [$];
+  logic        [PHASE_W:0] oldest_max;
+  logic        [PHASE_W:0] write_number;
+  sbk_tag_t                headers      [$];
+  sbk_tag_t                ended        [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_bins.delete();
+      ended.delete();
+      oldest_max   <= '0;
+      write_number <= '0;
+      headers.delete();
+    end else begin
+      if (read_all) begin
+        open_bins.delete();
+      end else if ((open_bins.size() != 0)
+                   && ((read_count < oldest_max) || (read_count >= open_bins[0].length))) begin
+        void'(open_bins.pop_front());
+        oldest_max <= read_count;
+      end else if (read_count > oldest_max) begin
+        oldest_max <= read_count;
+      end
+      if (hdr_valid && hdr_ready) begin
+        if (open_bins.size() == 0) oldest_max <= '0;
+        open_bins.push_back(
+            '{tag: hdr.tag,
+            length: hdr.tag.noise ? (PHASE_W + 1)'(NP) : (PHASE_W + 1)'(1) << hdr.log2_w});
+        if (open_bins.size() > 2) $error("sbk_xmul: more than two bin headers open");
+        headers.push_front(hdr.tag);
+        if (headers.size() > 4) void'(headers.pop_back());
+      end
+
+      if (wr_ready)
+        write_number <= write_number + (PHASE_W + 1)'(wr_valid[0]) + (PHASE_W + 1)'(wr_valid[1]);
+      if (write_frame_done) write_number <= '0;
+
+      if (end_valid && end_ready) begin
+        ended.push_front(end_tag);
+        if (ended.size() > 4) void'(ended.pop_back());
+      end
+    end
+  end
+
+  // A write of window write number i waits for the previous bin of the
+  // same job to have read i + 1 phases, and for another job's bins to close.
+  always @(posedge clk) begin
+    if (rst_n && (wr_valid != '0) && (open_bins.size() != 0) && (open_bins[0].tag != write_tag)) begin
+      logic [PHASE_W:0] last;
+      last = write_number + (PHASE_W + 1)'(wr_valid[1] && wr_valid[0]);
+      if ((open_bins[0].tag.ctx != write_tag.ctx) || (open_bins[0].tag.job != write_tag.job)
+          || open_bins[0].tag.noise || write_tag.noise) begin
+        $error("sbk_xmul: plane write while another job's bin is open in the combiner");
+      end else if (read_count <= last) begin
+        $error("sbk_xmul: write number %0d before the previous bin read it (read_count %0d)", last,
+               read_count);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ((wr_valid & wr_final) != '0)) begin
+      logic found;
+      found = 1'b0;
+      foreach (headers[h]) if (headers[h] == write_tag) found = 1'b1;
+      if (!found) $error("sbk_xmul: final plane written before its bin header");
+    end
+  end
+
+  assert_final_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wr_valid != '0) |-> ((wr_final & wr_valid) == ({2{write_frame_final}} & wr_valid)))
+  else $error("sbk_xmul: wr_final disagrees with the frame");
+
+  always @(posedge clk) begin
+    if (rst_n && (wr_valid != '0)) begin
+      foreach (ended[e]) begin
+        if (ended[e] == write_tag) $error("sbk_xmul: plane write after the bin end");
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Queues
+  // ===========================================================================
+
+  assert_frame_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full)
+  else $error("sbk_xmul: frame queue overflow");
+
+  assert_feed_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) feed_occupancy <= 5'(FEED_DEPTH))
+  else $error("sbk_xmul: feed FIFO overflow");
+
+endmodule
