@@ -74,7 +74,11 @@ is completely written.
 travels with the data, and the output header carries the output exponent.
 The overflow flag is valid on the last beat of the frame. The pipeline
 stalls as a whole when its output is not ready, and a frame already inside
-drains to the output even when no further frame follows.
+drains to the output even when no further frame follows. A source that
+pauses inside a frame holds the whole pipeline, earlier frames included,
+because no bubble may enter a frame, so no source may wait on the FFT
+output in the middle of a frame. The overflow flag is 0 on every beat but
+the last.
 
 3. Wipe and Ingest
 ==================
