@@ -282,7 +282,11 @@ Status 0 is OK. Peaks beyond the peak count are zero.
 Each reset may be asserted alone at any time. The core reset returns every
 register, queue and unit of the core domain to its reset state and drops
 any job in progress without a record. While it is asserted, PREADY and
-RREADY stay low and no AXI request is issued. In the receiver build the
+RREADY stay low and no AXI request is issued. For 4,096 core cycles after
+the core reset ends, the offload build issues no read and accepts and
+discards every read beat, because reads issued before the reset may still
+return. The system must therefore return every read within 4,096 core
+cycles of its request. In the receiver build the
 front end then drops its samples and counts them in DROPPED.
 
 The front-end reset clears the front-end sample count and aborts a capture
