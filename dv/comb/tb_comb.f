@@ -1,0 +1,8 @@
+rtl/sbk_pkg.sv
+rtl/if/sbk_plane_if.sv
+rtl/if/sbk_result_if.sv
+rtl/if/sbk_kill_if.sv
+rtl/common/sbk_ram_sp.sv
+rtl/common/sbk_ram_tp.sv
+-f rtl/comb/sbk_comb.f
+dv/comb/tb_comb.sv

@@ -1,0 +1,38 @@
+# =============================================================================
+# tests.mk : FFT unit tests
+# =============================================================================
+
+FFT_MODEL        := dv/model/sbk_model.cpp dv/model/sbk_model_dpi.cpp
+FFT_FRAMES       := +frames=16
+
+# $(call fft_numpy_test,SIM_TEST)
+define fft_numpy_test
+TESTS += $(1)_numpy
+
+$(BUILD_DIR)/$(1)_numpy/result: $(BUILD_DIR)/$(1)/result
+	@mkdir -p $$(@D)
+	@if python3 dv/fft/check_fft_numpy.py $(BUILD_DIR)/$(1)/frames.txt > $$(@D)/sim.log 2>&1; then \
+	  echo "PASS" > $$@; \
+	else \
+	  echo "FAIL NumPy comparison" > $$@; \
+	fi
+endef
+
+# =============================================================================
+# Bit-exact runs at both sizes, then NumPy on their frames
+# =============================================================================
+
+$(eval $(call sim_test,fft_full_s1,dv/fft/tb_fft.f,tb_fft,1,sbk_fft,$(FFT_MODEL),,$(FFT_FRAMES) +dump=frames.txt))
+$(eval $(call sim_test,fft_full_s2,dv/fft/tb_fft.f,tb_fft,2,sbk_fft,$(FFT_MODEL),,$(FFT_FRAMES) +stall=60 +gap=20 +dump=frames.txt))
+$(eval $(call sim_test,fft_layout_s3,dv/fft/tb_fft.f,tb_fft,3,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE,+frames=40 +dump=frames.txt))
+$(eval $(call sim_test,fft_layout_s4,dv/fft/tb_fft.f,tb_fft,4,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE,+frames=40 +stall=0 +gap=0 +dump=frames.txt))
+
+$(eval $(call fft_numpy_test,fft_full_s1))
+$(eval $(call fft_numpy_test,fft_layout_s3))
+
+# =============================================================================
+# Reset in the middle of a frame
+# =============================================================================
+
+$(eval $(call sim_test,fft_reset_layout_s5,dv/fft/tb_fft.f,tb_fft,5,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE,+frames=12 +reset_at=5))
+$(eval $(call sim_test,fft_reset_full_s6,dv/fft/tb_fft.f,tb_fft,6,sbk_fft,$(FFT_MODEL),,+frames=8 +reset_at=2))
