@@ -300,8 +300,9 @@ operands ``P_k`` planes 10 to ``9 + K``. For pilot alignment ``q``, with
 
 Alignment ``q`` crosses a symbol boundary when ``d + K - 1 >= N_d``. Its
 hypotheses, in index order, are the sign pairs ``(a, b)`` = ``(+1, +1)``,
-``(-1, -1)`` and, only when it crosses, ``(+1, -1)`` and ``(-1, +1)``. The
-hypothesis index runs over ``q`` first and then over these pairs, so a
+``(-1, -1)`` and, only when it crosses, ``(+1, -1)`` and ``(-1, +1)``. In
+the hypothesis index ``q`` is the outer count and the sign pair the inner
+one, so a
 phase has ``2 N_p + 2 H (K - 1) = 2 H (N_d + K - 1)`` hypotheses, 76 for L5
 at ``K = 10``. Each hypothesis has::
 
@@ -319,8 +320,9 @@ Pilot mode needs ``1 <= K <= 20`` and uses the pilot channel only, with
 
 The statistic of a hypothesis is ``F(|S|^2, 2E)`` with ``|S|^2 = S_re^2 +
 S_im^2`` and the float conversion ``F`` below. The combiner reports the
-largest statistic of each phase with its combination word. Ties keep the
-lowest hypothesis index.
+largest statistic word of each phase with its combination word. Words are
+compared after the conversion, so hypotheses whose words are equal tie,
+and ties keep the lowest hypothesis index.
 
 8.8 Combination word
 --------------------

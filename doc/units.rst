@@ -195,7 +195,9 @@ compares in squaring lanes (stage 2), and sends the phase result. The two
 stages work on different phases at once. After the bin's last phase it
 sends the bin end with the bin's hypothesis and access counts and the
 overflow flag, and releases the bin's header set. For the noise pass it
-sums ``|R|^2`` of the written lags and sends the mean.
+sums ``|R|^2`` of the written lags and sends one noise result with the mean
+and the overflow flag, and no bin end. Results of a killed bin that left
+before the kill pulse may still reach the peak unit, which drops them.
 
 6. Peak Unit
 ============
