@@ -121,8 +121,8 @@ The global registers sit at the bottom of the map.
    0x000   ID           RO    0x53424B41
    0x004   BUILD        RO    [7:0] log2 N, [15:8] log2 W max, [16] build
                               (0 receiver, 1 offload)
-   0x008   STATUS       RO    [3:0] context has a job running, [4] datapath
-                              busy
+   0x008   STATUS       RO    [3:0] context has a job running, [4] any job
+                              running
    0x00C   CODE_SEL     RW    [3:0] code set, [24:16] word address
    0x010   CODE_DATA    WO    Writes the addressed code word and advances
                               the word address
@@ -274,7 +274,23 @@ context.
    10 + 3p  Peak p combination word
    ======== ==================================================================
 
-Status 0 is OK. Peaks beyond the peak count are zero.
+The record status takes the values below. Peaks beyond the peak count
+are zero.
+
+.. table:: Record status
+
+   ===== ========== ======================================================
+   Code  Name       Meaning
+   ===== ========== ======================================================
+   0     OK         Every bin committed
+   3     AXI_ERROR  A read of the snapshot failed. Bins below the failing
+                    bin are committed and reported, and word 1 names the
+                    failing bin. A failure in the noise pass ends the job
+                    with no bin committed.
+   ===== ========== ======================================================
+
+The named code sets of a job are its data, pilot and noise sets in dual
+mode, and its pilot and noise sets in pilot mode.
 
 5. Resets
 =========
