@@ -287,12 +287,14 @@ module sbk_ingest_rx
     assign write_here    = write_pending && (write_slot == 1'(s));
     assign write_busy[s] = write_here;
 
+    // The enable is held low in reset, because the requesters' state is
+    // random until the reset has been sampled.
     sbk_ram_sp #(
       .WIDTH (WORD_BITS),
       .DEPTH (SLOT_WORDS)
     ) u_store (
       .clk   (clk),
-      .en    (write_here || read_en[s]),
+      .en    (rst_n && (write_here || read_en[s])),
       .we    (write_here),
       .addr  (write_here ? write_word : read_addr),
       .wdata (pack),

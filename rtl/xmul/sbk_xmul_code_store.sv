@@ -76,12 +76,14 @@ module sbk_xmul_code_store
   // Chip banks, even and odd words
   // ===========================================================================
 
+  // Enables are held low in reset, because the replica feed's state is
+  // random until the reset has been sampled.
   sbk_ram_sp #(
       .WIDTH(32),
       .DEPTH(CHIP_DEPTH)
   ) u_even (
     .clk  (clk),
-    .en   ((write_q && !write_odd_q) || read_en),
+    .en   (rst_n && ((write_q && !write_odd_q) || read_en)),
     .we   (write_q && !write_odd_q),
     .addr (write_q ? write_row_q : read_row_even),
     .wdata(write_data_q),
@@ -93,7 +95,7 @@ module sbk_xmul_code_store
       .DEPTH(CHIP_DEPTH)
   ) u_odd (
     .clk  (clk),
-    .en   ((write_q && write_odd_q) || read_en),
+    .en   (rst_n && ((write_q && write_odd_q) || read_en)),
     .we   (write_q && write_odd_q),
     .addr (write_q ? write_row_q : read_row_odd),
     .wdata(write_data_q),
