@@ -1,0 +1,255 @@
+// =============================================================================
+// sbk_tb_axi.svh : AXI4 read slave memory with latency and errors
+// =============================================================================
+
+class sbk_axi_burst;
+  bit [39:0]       address;
+  sbk_tag_t        tag;
+  bit              error;
+  int              error_beat;
+  longint unsigned due_cycle;
+endclass
+
+class sbk_axi_request;
+  sbk_tag_t  tag;
+  bit [39:0] lines[$];
+  bit        started;
+endclass
+
+class sbk_axi_memory;
+  virtual sbk_tb_axi_if vif;
+  virtual sbk_tb_sys_if sys;
+
+  bit [7:0]        memory[bit [39:0]];
+  int              max_latency     = 600;
+  int              min_latency     = 1;
+  int              arready_percent = 70;
+  int              rgap_percent    = 10;
+  int              max_outstanding;
+  longint unsigned bursts;
+
+  // snapshot requests whose bursts are still expected, in issue order
+  sbk_axi_request  open_requests[$];
+
+  // error injection on the first burst of a chosen bin
+  bit              inject_armed;
+  sbk_tag_t        inject_tag;
+  bit              injected;
+
+  sbk_axi_burst    pending[$];
+
+  function new(virtual sbk_tb_axi_if vif, virtual sbk_tb_sys_if sys);
+    this.vif = vif;
+    this.sys = sys;
+  endfunction
+
+  function void idle_pins();
+    vif.arready = 1'b0;
+    vif.rvalid  = 1'b0;
+    vif.rid     = '0;
+    vif.rdata   = '0;
+    vif.rresp   = '0;
+    vif.rlast   = 1'b0;
+    vif.awready = 1'b0;
+    vif.wready  = 1'b0;
+    vif.bvalid  = 1'b0;
+    vif.bid     = '0;
+    vif.bresp   = '0;
+  endfunction
+
+  function void load(bit [39:0] base, bit [7:0] bytes[]);
+    foreach (bytes[i]) memory[base + 40'(i)] = bytes[i];
+  endfunction
+
+  // Bytes never written read as a hash of their address
+  function bit [7:0] peek(bit [39:0] address);
+    if (memory.exists(address)) return memory[address];
+    return address[7:0] ^ address[15:8] ^ 8'h5A;
+  endfunction
+
+  function void arm_error(sbk_tag_t tag);
+    inject_armed = 1'b1;
+    inject_tag   = tag;
+    injected     = 1'b0;
+  endfunction
+
+  // Bursts already issued still return after a core reset, which the engine
+  // must drain, so only the request bookkeeping is dropped
+  function void flush();
+    open_requests.delete();
+    sbk_hub::requests.delete();
+    sbk_hub::kills.delete();
+  endfunction
+
+  // Request that the burst at 'address' belongs to. Requests passed over must
+  // have been killed, because the ingest drops killed work it has not issued.
+  function bit match_request(bit [39:0] address, output sbk_tag_t tag, output bit first);
+    sbk_read_req_t  request;
+    sbk_axi_request entry;
+    bit [39:0]      low;
+    bit [39:0]      high;
+    int             found;
+
+    while (sbk_hub::requests.size() != 0) begin
+      request = sbk_hub::requests.pop_front();
+      entry   = new();
+      entry.tag = request.tag;
+      low  = request.base + 40'(request.first);
+      high = low + 40'(request.count) - 40'd1;
+      for (bit [39:0] line = {low[39:8], 8'h00}; line <= {high[39:8], 8'h00}; line += 40'd256)
+        entry.lines.push_back(line);
+      open_requests.push_back(entry);
+    end
+
+    found = -1;
+    foreach (open_requests[i]) begin
+      if (found < 0 && open_requests[i].lines.size() != 0 && open_requests[i].lines[0] == address) found = i;
+    end
+    if (found < 0) return 1'b0;
+
+    for (int i = 0; i < found; i++) begin
+      if (!sbk_hub::killed(open_requests[0].tag))
+        `SBK_ERROR(("AXI burst at 0x%010h skips %0d bursts of ctx %0d job %0d bin %0d, which was not killed",
+                    address, open_requests[0].lines.size(), open_requests[0].tag.ctx,
+                    open_requests[0].tag.job, open_requests[0].tag.bin));
+      void'(open_requests.pop_front());
+    end
+
+    entry = open_requests[0];
+    tag   = entry.tag;
+    first = !entry.started;
+    entry.started = 1'b1;
+    void'(entry.lines.pop_front());
+    if (entry.lines.size() == 0) void'(open_requests.pop_front());
+    return 1'b1;
+  endfunction
+
+  task automatic run();
+    fork
+      address_channel();
+      data_channel();
+      write_channels();
+    join_none
+  endtask
+
+  // ===========================================================================
+  // Read address channel
+  // ===========================================================================
+
+  task automatic address_channel();
+    sbk_axi_burst burst;
+    sbk_tag_t     tag;
+    bit           first;
+    forever begin
+      @(posedge vif.clk);
+      if (sys.core_rst_n !== 1'b1) begin
+        flush();
+        vif.arready <= 1'b0;
+        continue;
+      end
+
+      if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
+        if (vif.arid !== 4'd0)    `SBK_ERROR(("AXI ARID %0d, expected 0", vif.arid));
+        if (vif.arlen !== 8'd15)  `SBK_ERROR(("AXI ARLEN %0d, expected 15", vif.arlen));
+        if (vif.arsize !== 3'd4)  `SBK_ERROR(("AXI ARSIZE %0d, expected 4", vif.arsize));
+        if (vif.arburst !== 2'd1) `SBK_ERROR(("AXI ARBURST %0d, expected INCR", vif.arburst));
+        if (vif.araddr[7:0] !== 8'h00)
+          `SBK_ERROR(("AXI burst at 0x%010h is not 256-byte aligned", vif.araddr));
+        if (vif.araddr[11:0] > 12'hF00)
+          `SBK_ERROR(("AXI burst at 0x%010h crosses a 4 KB boundary", vif.araddr));
+
+        burst = new();
+        burst.address   = vif.araddr;
+        burst.due_cycle = sbk_hub::core_cycle + longint'($urandom_range(max_latency, min_latency));
+
+        if (!match_request(vif.araddr, tag, first)) begin
+          `SBK_ERROR(("AXI burst at 0x%010h matches no open snapshot request", vif.araddr));
+        end else begin
+          burst.tag = tag;
+          if (inject_armed && !injected && first && !tag.noise
+              && tag.ctx == inject_tag.ctx && tag.job == inject_tag.job && tag.bin == inject_tag.bin) begin
+            burst.error      = 1'b1;
+            burst.error_beat = $urandom_range(15, 0);
+            injected         = 1'b1;
+            $display("[%0t] AXI error injected at 0x%010h beat %0d for ctx %0d job %0d bin %0d",
+                     $time, vif.araddr, burst.error_beat, tag.ctx, tag.job, tag.bin);
+          end
+        end
+
+        pending.push_back(burst);
+        bursts++;
+        if (pending.size() > 16) `SBK_ERROR(("AXI %0d bursts outstanding, at most 16", pending.size()));
+        if (pending.size() > max_outstanding) max_outstanding = pending.size();
+      end
+
+      vif.arready <= ($urandom_range(99, 0) < arready_percent);
+    end
+  endtask
+
+  // ===========================================================================
+  // Read data channel, in order
+  // ===========================================================================
+
+  task automatic data_channel();
+    sbk_axi_burst burst;
+    int           beat;
+    int           settle;
+    bit [127:0]   data;
+    forever begin
+      @(posedge vif.clk);
+
+      // beat accepted at this edge
+      if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
+        beat++;
+        if (beat == 16) begin
+          void'(pending.pop_front());
+          beat = 0;
+        end
+      end else if (vif.rvalid === 1'b1 && sys.core_rst_n === 1'b1) begin
+        `SBK_ERROR(("AXI RREADY low with a beat pending"));
+        continue;
+      end
+
+      // no beat is offered in reset or in the two cycles after it
+      if (sys.core_rst_n !== 1'b1) settle = 0;
+      else if (settle < 2) settle++;
+      if (settle < 2) begin
+        vif.rvalid <= 1'b0;
+        vif.rlast  <= 1'b0;
+        continue;
+      end
+
+      if (pending.size() != 0 && pending[0].due_cycle <= sbk_hub::core_cycle
+          && $urandom_range(99, 0) >= rgap_percent) begin
+        burst = pending[0];
+        for (int b = 0; b < 16; b++) data[8 * b +: 8] = peek(burst.address + 40'(16 * beat + b));
+        vif.rvalid <= 1'b1;
+        vif.rid    <= 4'd0;
+        vif.rdata  <= data;
+        vif.rresp  <= (burst.error && beat == burst.error_beat) ? 2'b10 : 2'b00;
+        vif.rlast  <= (beat == 15);
+      end else begin
+        vif.rvalid <= 1'b0;
+        vif.rlast  <= 1'b0;
+        vif.rdata  <= {4{32'($urandom)}};
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Write channels, idle in this release
+  // ===========================================================================
+
+  task automatic write_channels();
+    forever begin
+      @(posedge vif.clk);
+      vif.awready <= 1'b0;
+      vif.wready  <= 1'b0;
+      vif.bvalid  <= 1'b0;
+      if (sys.core_rst_n === 1'b1) begin
+        if (vif.awvalid !== 1'b0) `SBK_ERROR(("AXI AWVALID is %b, the write channels must stay idle", vif.awvalid));
+        if (vif.wvalid !== 1'b0)  `SBK_ERROR(("AXI WVALID is %b, the write channels must stay idle", vif.wvalid));
+      end
+    end
+  endtask
+endclass

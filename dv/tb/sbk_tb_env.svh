@@ -1,0 +1,440 @@
+// =============================================================================
+// sbk_tb_env.svh : testbench environment and register-level sequences
+// =============================================================================
+
+class sbk_env;
+  virtual sbk_tb_sys_if sys;
+  sbk_apb_driver        apb;
+  sbk_axi_memory        axi;
+  sbk_fe_driver         fe;
+  sbk_scoreboard        sb;
+  bit                   offload;
+
+  sbk_code_set          code_sets[CODE_SETS];
+  int                   next_job[CTX];
+  int                   record_count[CTX];
+  bit [39:0]            next_base;
+  longint unsigned      record_limit = 64'd20_000_000;
+
+  function new(virtual sbk_tb_sys_if sys, virtual sbk_tb_apb_if apb_vif,
+               virtual sbk_tb_axi_if axi_vif, virtual sbk_tb_fe_if fe_vif, bit offload);
+    this.sys     = sys;
+    this.offload = offload;
+    apb = new(apb_vif, sys);
+    sb  = new();
+    if (offload) axi = new(axi_vif, sys);
+    else         fe  = new(fe_vif, sys);
+    next_base = 40'h08_0000_0000 + 40'($urandom_range(4095, 0));
+  endfunction
+
+  // ===========================================================================
+  // Bring-up
+  // ===========================================================================
+
+  task automatic start();
+    bit [31:0] value;
+
+    apb.idle_pins();
+    if (offload) axi.idle_pins();
+    else         fe.idle_pins();
+    sys.core_rst_n = 1'b0;
+    sys.fe_rst_n   = 1'b0;
+    if (offload) axi.run();
+    else         fe.run();
+
+    // both resets longer than their minimum of 8 cycles
+    repeat (24) @(posedge sys.core_clk);
+    if (!offload) begin
+      repeat (10) @(posedge sys.fe_clk);
+      sys.fe_rst_n <= 1'b1;
+    end
+    @(posedge sys.core_clk);
+    sys.core_rst_n <= 1'b1;
+    @(posedge sys.core_clk);
+
+    apb.read_ok(REG_ID, value);
+    if (value !== ID_VALUE) `SBK_ERROR(("ID reads 0x%08h, expected 0x%08h", value, ID_VALUE));
+    apb.read_ok(REG_BUILD, value);
+    if (value[7:0] !== 8'(LOG2_N) || value[15:8] !== 8'(LOG2_W_MAX) || value[16] !== offload)
+      `SBK_ERROR(("BUILD reads 0x%08h, expected log2 N %0d, log2 W max %0d, build %0d",
+                  value, LOG2_N, LOG2_W_MAX, offload));
+    apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+  endtask
+
+  // State that a core reset returns to reset values
+  function void forget_core_state();
+    foreach (code_sets[s]) code_sets[s] = null;
+    foreach (next_job[c]) next_job[c] = 0;
+    foreach (record_count[c]) record_count[c] = 0;
+    for (int c = 0; c < CTX; c++) sb.pending[c].delete();
+    sbk_hub::records.delete();
+    sbk_hub::results.delete();
+    sbk_hub::bin_events.delete();
+    if (offload) axi.flush();
+  endfunction
+
+  // Core reset alone, leaving the last edge at reset release
+  task automatic core_reset(int cycles);
+    @(posedge sys.core_clk);
+    sys.core_rst_n <= 1'b0;
+    repeat (cycles) @(posedge sys.core_clk);
+    forget_core_state();
+    sys.core_rst_n <= 1'b1;
+  endtask
+
+  task automatic fe_reset(int cycles);
+    @(posedge sys.fe_clk);
+    sys.fe_rst_n <= 1'b0;
+    repeat (cycles) @(posedge sys.fe_clk);
+    sys.fe_rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_linked(int limit);
+    int waited;
+    waited = 0;
+    while (!sbk_hub::linked) begin
+      @(posedge sys.core_clk);
+      waited++;
+      if (waited > limit) $fatal(1, "front end not linked after %0d core cycles", limit);
+    end
+  endtask
+
+  // ===========================================================================
+  // Code sets
+  // ===========================================================================
+
+  task automatic load_code_set(int set, sbk_code_set code, bit expect_refusal = 1'b0);
+    bit error;
+    bit refused;
+    refused = 1'b0;
+    apb.write_ok(REG_CODE_SEL, 32'(set));
+    for (int w = 0; w < CODE_SET_WORDS; w++) begin
+      apb.write(REG_CODE_DATA, code.word(w), error);
+      refused |= error;
+      if (error && !expect_refusal)
+        `SBK_ERROR(("CODE_DATA word %0d of set %0d refused with PSLVERR", w, set));
+    end
+    if (expect_refusal && !refused)
+      `SBK_ERROR(("CODE_DATA writes to set %0d named by a queued job were not refused", set));
+    if (!expect_refusal) code_sets[set] = code;
+  endtask
+
+  // ===========================================================================
+  // Capture, receiver build
+  // ===========================================================================
+
+  // Starts a capture and returns the front-end count at the write
+  task automatic capture_write(int ctx, bit [1:0] slots, bit expect_refusal, bit no_idle,
+                               output longint unsigned count_at_write);
+    bit [31:0] unused;
+    bit        error;
+    bit [31:0] command;
+    command        = '0;
+    command[1:0]   = slots;
+    command[5:4]   = 2'(ctx);
+    apb.transfer(1'b1, REG_CAPTURE, command, unused, error, no_idle);
+    count_at_write = fe.count();
+    if (error != expect_refusal)
+      `SBK_ERROR(("CAPTURE of slots %b for ctx %0d: PSLVERR %0d, expected %0d",
+                  slots, ctx, error, expect_refusal));
+  endtask
+
+  task automatic release_slots(int ctx, bit [1:0] slots, bit expect_refusal);
+    bit        error;
+    bit [31:0] command;
+    command      = '0;
+    command[1:0] = slots;
+    command[5:4] = 2'(ctx);
+    command[8]   = 1'b1;
+    apb.write(REG_CAPTURE, command, error);
+    if (error != expect_refusal)
+      `SBK_ERROR(("release of slots %b by ctx %0d: PSLVERR %0d, expected %0d",
+                  slots, ctx, error, expect_refusal));
+  endtask
+
+  task automatic slot_state(int slot, output int state, output int owner);
+    bit [31:0] value;
+    apb.read_ok(REG_SLOT_STATUS, value);
+    state = int'(value[4 * slot +: 2]);
+    owner = int'(value[4 * slot + 2 +: 2]);
+  endtask
+
+  task automatic wait_slot_state(int slot, int state, longint unsigned limit);
+    int              now_state;
+    int              owner;
+    longint unsigned begin_cycle;
+    begin_cycle = sbk_hub::core_cycle;
+    forever begin
+      slot_state(slot, now_state, owner);
+      if (now_state == state) break;
+      if (sbk_hub::core_cycle - begin_cycle > limit)
+        $fatal(1, "slot %0d stayed in state %0d, expected %0d", slot, now_state, state);
+      repeat (2000) @(posedge sys.core_clk);
+    end
+  endtask
+
+  // Capture into one slot, wait until valid and check the first sample
+  task automatic capture_slot(int ctx, int slot, bit no_idle, output longint unsigned first);
+    longint unsigned count_at_write;
+    bit [31:0]       value;
+    int              state;
+    int              owner;
+
+    capture_write(ctx, 2'(1 << slot), 1'b0, no_idle, count_at_write);
+    wait_slot_state(slot, SLOT_VALID, 64'd4 * SLOT_SAMPLES * 32);
+    slot_state(slot, state, owner);
+    if (owner != ctx) `SBK_ERROR(("slot %0d owned by ctx %0d, expected %0d", slot, owner, ctx));
+    apb.read_ok(slot == 0 ? REG_SLOT0_FIRST : REG_SLOT1_FIRST, value);
+    first = value;
+    if (first < count_at_write)
+      `SBK_ERROR(("slot %0d starts at front-end count %0d, before the capture write at count %0d",
+                  slot, first, count_at_write));
+    if (first > count_at_write + 16)
+      `SBK_ERROR(("slot %0d starts at front-end count %0d, more than 16 samples after the write at %0d",
+                  slot, first, count_at_write));
+    $display("[%0t] slot %0d captured for ctx %0d from front-end count %0d (write at %0d)",
+             $time, slot, ctx, first, count_at_write);
+  endtask
+
+  // ===========================================================================
+  // Jobs
+  // ===========================================================================
+
+  function sbk_job new_job(string name, int ctx, sbk_job_cfg cfg);
+    sbk_job job;
+    job      = new();
+    job.name = name;
+    job.ctx  = ctx;
+    job.cfg  = cfg;
+    foreach (code_sets[s]) job.sets[s] = code_sets[s];
+    return job;
+  endfunction
+
+  // Offload snapshot generated from the signal, placed at a fresh address
+  function void offload_snapshot(sbk_job job, sbk_signal signal, int extra);
+    int length;
+    length         = job.cfg.snapshot_needed() + extra;
+    job.cfg.length = 20'(length);
+    job.cfg.base   = next_base;
+    job.snapshot   = new[length];
+    foreach (job.snapshot[i]) job.snapshot[i] = signal.sample(i);
+    axi.load(next_base, job.snapshot);
+    next_base += 40'h10_0000 + 40'($urandom_range(4095, 0));
+  endfunction
+
+  // Receiver snapshot from the slot contents
+  function void slot_snapshot(sbk_job job, longint unsigned first, int samples, output longint signal_base);
+    if (!fe.snapshot(first, samples, job.snapshot, signal_base))
+      $fatal(1, "front-end history lacks counts %0d to %0d", first, first + samples - 1);
+  endfunction
+
+  // Phase of the first code period in block 0 of a bin
+  function void truth_of(sbk_job job, sbk_signal signal, longint signal_base, int bin,
+                         output real phase, output longint tier);
+    real    rate;
+    real    origin;
+    real    boundary;
+    longint period;
+    rate     = real'(job.cfg.rate_word(bin)) / RATE_ONE;
+    origin   = real'(signal_base) + real'(job.cfg.start);
+    boundary = signal.next_boundary(origin, period);
+    phase    = (boundary - origin) / rate;
+    tier     = period + signal.secondary_offset;
+  endfunction
+
+  function void set_truth(sbk_job job, sbk_signal signal, longint signal_base, int bin);
+    real    phase;
+    longint tier;
+    truth_of(job, signal, signal_base, bin, phase, tier);
+    job.truth.valid = 1'b1;
+    job.truth.bin   = bin;
+    job.truth.phase = int'(phase) % NP;
+    expected_combination(job, signal, tier);
+  endfunction
+
+  // Lowest hypothesis index whose chips equal the signal's, up to one sign.
+  // Short K can leave several alignments with the same chips, and ties keep
+  // the lowest index. The sign pairs of one alignment are taken as adjacent
+  // indices, as the transaction model numbers them.
+  function void expected_combination(sbk_job job, sbk_signal signal, longint tier);
+    int n_data;
+    int n_pilot;
+    int k_blocks;
+    int true_pilot[K_MAX];
+    int true_data[K_MAX];
+    int pairs_a[4];
+    int pairs_b[4];
+    int pair_count;
+
+    n_data   = signal.data_code.secondary_length();
+    n_pilot  = signal.pilot_code.secondary_length();
+    k_blocks = int'(job.cfg.k);
+    for (int k = 0; k < k_blocks; k++) begin
+      true_pilot[k] = signal.pilot_code.secondary_chip(sbk_signal::modulo(tier + k, n_pilot));
+      true_data[k]  = signal.data_code.secondary_chip(sbk_signal::modulo(tier + k, n_data))
+                    * signal.nav_sign(sbk_signal::floor_div(tier + k, n_data));
+    end
+
+    pairs_a    = '{1, -1, 1, -1};
+    pairs_b    = '{1, -1, -1, 1};
+    pair_count = (job.cfg.mode == MODE_DUAL) ? 4 : 1;
+    job.truth.combination = '0;
+    job.truth.crossing    = 1'b0;
+
+    for (int q = 0; q < n_pilot; q++) begin
+      for (int pair = 0; pair < pair_count; pair++) begin
+        int d;
+        bit crossing;
+        bit same;
+        bit opposite;
+        d        = q % n_data;
+        crossing = (d + k_blocks - 1 >= n_data);
+        if (pair >= 2 && !crossing) continue;
+        same     = 1'b1;
+        opposite = 1'b1;
+        for (int k = 0; k < k_blocks; k++) begin
+          int pilot_chip;
+          int data_chip;
+          pilot_chip = signal.pilot_code.secondary_chip((q + k) % n_pilot);
+          same     &= (pilot_chip == true_pilot[k]);
+          opposite &= (pilot_chip == -true_pilot[k]);
+          if (job.cfg.mode == MODE_DUAL) begin
+            data_chip = (d + k < n_data) ? pairs_a[pair] * signal.data_code.secondary_chip(d + k)
+                                         : pairs_b[pair] * signal.data_code.secondary_chip(d + k - n_data);
+            same     &= (data_chip == true_data[k]);
+            opposite &= (data_chip == -true_data[k]);
+          end
+        end
+        if (same || opposite) begin
+          job.truth.combination[15:0] = 16'(q);
+          if (job.cfg.mode == MODE_DUAL) begin
+            job.truth.combination[16] = (pairs_a[pair] < 0);
+            job.truth.combination[17] = (pairs_b[pair] < 0);
+          end
+          job.truth.crossing = crossing;
+          return;
+        end
+      end
+    end
+    $fatal(1, "%s: no hypothesis matches the injected secondary chips", job.name);
+  endfunction
+
+  task automatic write_descriptor(int ctx, sbk_job_cfg cfg);
+    for (int w = 0; w < DESC_WORDS; w++)
+      apb.write_ok(CTX_BASE + CTX_STRIDE * 16'(ctx) + CTX_DESC + 16'(4 * w), cfg.word(w));
+  endtask
+
+  // Submits a descriptor and checks the answer against the expected status
+  task automatic submit(int ctx, sbk_job_cfg cfg, sbk_submit_e expected, output bit accepted);
+    bit [31:0] unused;
+    bit [31:0] status;
+    bit        error;
+    bit [15:0] block;
+    block = CTX_BASE + CTX_STRIDE * 16'(ctx);
+
+    write_descriptor(ctx, cfg);
+    apb.write(block + CTX_SUBMIT, 32'($urandom), error);
+    apb.read_ok(block + CTX_SUBMIT_STAT, status);
+    accepted = !error;
+    sb.cg_submit.sample(int'(status[3:0]));
+
+    if (error != (expected != SUBMIT_ACCEPTED))
+      `SBK_ERROR(("ctx %0d submission: PSLVERR %0d, expected status %s (%s)",
+                  ctx, error, expected.name(), cfg.describe()));
+    if (status[3:0] !== expected)
+      `SBK_ERROR(("ctx %0d SUBMIT_STATUS code %0d, expected %0d %s (%s)",
+                  ctx, status[3:0], expected, expected.name(), cfg.describe()));
+    if (accepted && status[15:8] !== 8'(next_job[ctx]))
+      `SBK_ERROR(("ctx %0d accepted job number %0d, expected %0d", ctx, status[15:8], next_job[ctx]));
+    if (!accepted && next_job[ctx] != 0 && status[15:8] !== 8'(next_job[ctx] - 1))
+      `SBK_ERROR(("ctx %0d job number changed to %0d on a refusal, expected %0d",
+                  ctx, status[15:8], next_job[ctx] - 1));
+    if (accepted) next_job[ctx]++;
+  endtask
+
+  task automatic submit_job(sbk_job job);
+    bit accepted;
+    job.number       = next_job[job.ctx];
+    job.submit_cycle = sbk_hub::core_cycle;
+    submit(job.ctx, job.cfg, SUBMIT_ACCEPTED, accepted);
+    if (accepted) sb.expect_job(job);
+    $display("[%0t] %s: ctx %0d job %0d submitted (%s)", $time, job.name, job.ctx, job.number,
+             job.cfg.describe());
+  endtask
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+
+  task automatic wait_record(output sbk_job job);
+    longint unsigned begin_cycle;
+    sbk_record_t     record;
+    longint unsigned cycle;
+    begin_cycle = sbk_hub::core_cycle;
+    while (sbk_hub::records.size() == 0) begin
+      @(posedge sys.core_clk);
+      if (sbk_hub::core_cycle - begin_cycle > record_limit)
+        $fatal(1, "%s: no record within %0d core cycles, %0d jobs outstanding",
+               sb.test_name, record_limit, sb.outstanding());
+    end
+    record = sbk_hub::records.pop_front();
+    cycle  = sbk_hub::core_cycle;
+    void'(sb.check_record(record, cycle, job));
+    if (job == null) return;
+    record_count[job.ctx]++;
+    check_record_registers(job);
+    sb.drop_results(job);
+  endtask
+
+  task automatic wait_records(int count);
+    sbk_job job;
+    repeat (count) wait_record(job);
+  endtask
+
+  // RECORD_COUNT, RECORD0-31 and the interrupt of the record's context. A
+  // record that already differs from the model is compared with the bus copy,
+  // so each fault is reported once.
+  task automatic check_record_registers(sbk_job job);
+    bit [15:0] block;
+    bit [31:0] value;
+    bit        newer;
+    block = CTX_BASE + CTX_STRIDE * 16'(job.ctx);
+    repeat (4) @(posedge sys.core_clk);
+
+    apb.read_ok(REG_IRQ_STATUS, value);
+    if (!value[job.ctx]) `SBK_ERROR(("IRQ_STATUS 0x%0h lacks ctx %0d after its record", value, job.ctx));
+    if (sys.irq[job.ctx] !== 1'b1) `SBK_ERROR(("irq[%0d] is %b after a record with the interrupt enabled",
+                                                job.ctx, sys.irq[job.ctx]));
+
+    apb.read_ok(block + CTX_RECORD_COUNT, value);
+    newer = 1'b0;
+    foreach (sbk_hub::records[i]) newer |= (sbk_hub::records[i].ctx == 2'(job.ctx));
+    if (!newer && value !== 32'(record_count[job.ctx]))
+      `SBK_ERROR(("ctx %0d RECORD_COUNT %0d, expected %0d", job.ctx, value, record_count[job.ctx]));
+
+    for (int w = 0; w < RECORD_WORDS && !newer; w++) begin
+      apb.read_ok(block + CTX_RECORD + 16'(4 * w), value);
+      foreach (sbk_hub::records[i]) newer |= (sbk_hub::records[i].ctx == 2'(job.ctx));
+      if (!newer && job.matched && value !== job.expected[w])
+        `SBK_ERROR(("%s: seed %0d ctx %0d job %0d RECORD%0d reads 0x%08h, model 0x%08h",
+                    sb.test_name, sb.seed, job.ctx, job.number, w, value, job.expected[w]));
+      if (!newer && !job.matched && value !== job.got[w])
+        `SBK_ERROR(("%s: ctx %0d job %0d RECORD%0d reads 0x%08h, the record bus carried 0x%08h",
+                    sb.test_name, job.ctx, job.number, w, value, job.got[w]));
+    end
+
+    // clear the interrupt status bit
+    apb.write_ok(REG_IRQ_STATUS, 32'(1 << job.ctx));
+    foreach (sbk_hub::records[i]) newer |= (sbk_hub::records[i].ctx == 2'(job.ctx));
+    apb.read_ok(REG_IRQ_STATUS, value);
+    if (!newer && value[job.ctx]) `SBK_ERROR(("IRQ_STATUS bit %0d stays set after its W1C write", job.ctx));
+    if (!newer && sys.irq[job.ctx] !== 1'b0) `SBK_ERROR(("irq[%0d] stays high after its W1C write", job.ctx));
+  endtask
+
+  // Queue occupancy of a context
+  task automatic queue_entries(int ctx, output int entries);
+    bit [31:0] value;
+    apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(ctx) + CTX_QUEUE, value);
+    entries = int'(value[2:0]);
+  endtask
+endclass

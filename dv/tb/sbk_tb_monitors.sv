@@ -1,0 +1,121 @@
+// =============================================================================
+// sbk_tb_monitors.sv : bound monitors feeding the testbench hub
+// =============================================================================
+
+// =============================================================================
+// Job records
+// =============================================================================
+
+module sbk_tb_record_monitor
+  import sbk_pkg::*;
+(
+  input logic        clk,
+  input logic        rst_n,
+  input logic        valid,
+  input logic        ready,
+  input sbk_record_t record
+);
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && valid === 1'b1 && ready === 1'b1)
+      sbk_tb_pkg::sbk_hub::records.push_back(record);
+  end
+endmodule
+
+// =============================================================================
+// Phase results, kept for debugging a failing record
+// =============================================================================
+
+module sbk_tb_result_monitor
+  import sbk_pkg::*;
+(
+  input logic        clk,
+  input logic        rst_n,
+  input logic        valid,
+  input logic        ready,
+  input sbk_result_t result
+);
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && valid === 1'b1 && ready === 1'b1)
+      sbk_tb_pkg::sbk_hub::results.push_back(result);
+  end
+endmodule
+
+// =============================================================================
+// Bin outcomes and core cycle count
+// =============================================================================
+
+module sbk_tb_job_monitor
+  import sbk_pkg::*;
+(
+  input logic     clk,
+  input logic     rst_n,
+  input logic     bin_valid,
+  input sbk_tag_t bin_tag,
+  input logic     bin_commit
+);
+  sbk_tb_pkg::sbk_bin_event_t entry;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && bin_valid === 1'b1) begin
+      entry.cycle  = sbk_tb_pkg::sbk_hub::core_cycle;
+      entry.tag    = bin_tag;
+      entry.commit = bin_commit;
+      sbk_tb_pkg::sbk_hub::bin_events.push_back(entry);
+    end
+  end
+endmodule
+
+// =============================================================================
+// Snapshot read requests, offload build
+// =============================================================================
+
+module sbk_tb_snap_monitor
+  import sbk_pkg::*;
+(
+  input logic          clk,
+  input logic          rst_n,
+  input logic          req_valid,
+  input logic          req_ready,
+  input sbk_read_req_t req
+);
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && req_valid === 1'b1 && req_ready === 1'b1)
+      sbk_tb_pkg::sbk_hub::requests.push_back(req);
+  end
+endmodule
+
+// =============================================================================
+// Kill pulses, offload build
+// =============================================================================
+
+module sbk_tb_kill_monitor
+  import sbk_pkg::*;
+(
+  input logic     clk,
+  input logic     rst_n,
+  input logic     valid,
+  input sbk_tag_t tag,
+  input logic     whole_job
+);
+  sbk_tb_pkg::sbk_kill_t entry;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && valid === 1'b1) begin
+      entry.tag       = tag;
+      entry.whole_job = whole_job;
+      sbk_tb_pkg::sbk_hub::kills.push_back(entry);
+    end
+  end
+endmodule
+
+// =============================================================================
+// Front-end link state, receiver build
+// =============================================================================
+
+module sbk_tb_link_monitor (
+  input logic clk,
+  input logic rst_n,
+  input logic linked
+);
+  always @(posedge clk) sbk_tb_pkg::sbk_hub::linked = (rst_n === 1'b1) && (linked === 1'b1);
+endmodule

@@ -1,0 +1,260 @@
+// =============================================================================
+// sbk_tb_scoreboard.svh : record prediction by the model and comparison
+// =============================================================================
+
+class sbk_scoreboard;
+  string       test_name;
+  int unsigned seed;
+  sbk_job      pending[CTX][$];
+  sbk_job      finished[$];
+  int          records_checked;
+  int          mismatches;
+  int          truth_failures;
+
+  // ===========================================================================
+  // Test plan cover points
+  // ===========================================================================
+
+  covergroup cg_record with function sample(int mode, int k, int log2_w, int status, int retries,
+                                             bit crossing, bit wrapped);
+    cp_mode:     coverpoint mode     { bins dual = {0}; bins pilot = {1}; }
+    cp_k:        coverpoint k        { bins one = {1}; bins some = {[2:9]}; bins ten = {10};
+                                       bins beyond_ten = {[11:20]}; }
+    cp_window:   coverpoint log2_w   { bins smallest = {6}; bins wider = {[7:11]}; }
+    cp_status:   coverpoint status   { bins ok = {0}; bins axi_error = {3}; }
+    cp_retries:  coverpoint retries  { bins none = {0}; bins retried = {[1:255]}; }
+    cp_crossing: coverpoint crossing;
+    cp_wrapped:  coverpoint wrapped;
+    x_mode_k:    cross cp_mode, cp_k;
+  endgroup
+
+  covergroup cg_submit with function sample(int status);
+    cp_status: coverpoint status { bins code[] = {[0:8]}; }
+  endgroup
+
+  function new();
+    cg_record = new();
+    cg_submit = new();
+  endfunction
+
+  // ===========================================================================
+  // Record words as software reads them
+  // ===========================================================================
+
+  static function void record_words(sbk_record_t record, output bit [31:0] words[RECORD_WORDS]);
+    foreach (words[w]) words[w] = '0;
+    words[0][1:0]   = record.ctx;
+    words[0][15:8]  = record.job;
+    words[0][19:16] = record.status;
+    words[0][23:20] = record.peak_count;
+    words[0][31:24] = record.retries;
+    words[1][7:0]   = record.bins_done;
+    words[1][15:8]  = record.fail_bin;
+    words[2]        = record.noise_mean;
+    words[3]        = record.threshold;
+    words[4]        = record.above;
+    words[5]        = record.hypotheses;
+    words[6]        = record.accesses;
+    for (int p = 0; p < PEAKS; p++) begin
+      words[8 + 3 * p]                 = record.peaks[p].stat;
+      words[9 + 3 * p][PHASE_W-1:0]    = record.peaks[p].phase;
+      words[9 + 3 * p][23:16]          = record.peaks[p].bin;
+      words[10 + 3 * p]                = record.peaks[p].combination;
+    end
+  endfunction
+
+  function void expect_job(sbk_job job);
+    pending[job.ctx].push_back(job);
+  endfunction
+
+  function int outstanding();
+    int total;
+    total = 0;
+    for (int c = 0; c < CTX; c++) total += pending[c].size();
+    return total;
+  endfunction
+
+  // ===========================================================================
+  // Model run
+  // ===========================================================================
+
+  function void predict(sbk_job job);
+    sbk_job_cfg cfg;
+    int         sets[3];
+    int         status;
+
+    cfg = job.cfg.copy();
+    if (job.expect_axi_error) cfg.bin_count = 8'(job.fail_bin);
+
+    sbk_model_init(LOG2_N);
+    sets[0] = cfg.data_set;
+    sets[1] = cfg.pilot_set;
+    sets[2] = cfg.noise_set;
+    foreach (sets[s]) begin
+      if (job.sets[sets[s]] == null) $fatal(1, "code set %0d of job %0d was never loaded", sets[s], job.number);
+      for (int w = 0; w < CODE_SET_WORDS; w++)
+        sbk_model_code_word(sets[s], w, job.sets[sets[s]].word(w));
+    end
+
+    sbk_model_snapshot_clear();
+    foreach (job.snapshot[i]) sbk_model_snapshot_sample(i, int'(job.snapshot[i]));
+    for (int w = 0; w < DESC_WORDS; w++) sbk_model_desc_word(w, cfg.word(w));
+
+    status = sbk_model_run_job(job.ctx, job.number);
+    for (int w = 0; w < RECORD_WORDS; w++) job.expected[w] = sbk_model_record_word(w);
+
+    // a failed read ends the job at the failing bin with the earlier bins committed
+    if (job.expect_axi_error) begin
+      job.expected[0][19:16] = STATUS_AXI_ERROR;
+      job.expected[1][15:8]  = 8'(job.fail_bin);
+    end
+
+    if (job.expect_retry) begin
+      bit any;
+      any = 1'b0;
+      for (int b = 0; b < cfg.bin_count; b++) any |= (sbk_model_bin_retried(b) != 0);
+      if (!any && job.expected[0][31:24] == 0)
+        `SBK_ERROR(("%s: the model retried no bin, so the configuration provokes no overflow", job.name));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Record comparison
+  // ===========================================================================
+
+  function bit check_record(sbk_record_t record, longint unsigned cycle, output sbk_job job);
+    bit [31:0] got[RECORD_WORDS];
+    int        first_wrong;
+
+    job = null;
+    if (pending[record.ctx].size() == 0) begin
+      `SBK_ERROR(("%s: unexpected record for ctx %0d job %0d", test_name, record.ctx, record.job));
+      mismatches++;
+      return 1'b0;
+    end
+    job = pending[record.ctx].pop_front();
+    job.record_cycle = cycle;
+    record_words(record, got);
+    job.got = got;
+    predict(job);
+
+    first_wrong = -1;
+    for (int w = RECORD_WORDS - 1; w >= 0; w--) if (got[w] !== job.expected[w]) first_wrong = w;
+    records_checked++;
+    finished.push_back(job);
+
+    job.matched = (first_wrong < 0);
+    if (first_wrong >= 0) begin
+      mismatches++;
+      `SBK_ERROR(({"%s: record mismatch, seed %0d, ctx %0d job %0d (%s)\n",
+              "  configuration: %s\n",
+              "  first wrong record word %0d: expected 0x%08h, got 0x%08h"},
+             test_name, seed, job.ctx, job.number, job.name, job.cfg.describe(),
+             first_wrong, job.expected[first_wrong], got[first_wrong]));
+      for (int w = 0; w < RECORD_WORDS; w++)
+        if (got[w] !== job.expected[w])
+          $display("  word %2d expected 0x%08h got 0x%08h", w, job.expected[w], got[w]);
+      debug_results(job);
+      return 1'b0;
+    end
+
+    cg_record.sample(int'(job.cfg.mode), int'(job.cfg.k), int'(job.cfg.log2_w), int'(got[0][19:16]),
+                     int'(got[0][31:24]), job.truth.crossing,
+                     int'(job.cfg.w0) + (1 << job.cfg.log2_w) > NP);
+    $display("[%0t] %s: record of ctx %0d job %0d matches the model (status %0d, bins %0d, retries %0d, peaks %0d, %0d core cycles)",
+             $time, test_name, job.ctx, job.number, got[0][19:16], got[1][7:0], got[0][31:24], got[0][23:20],
+             job.record_cycle - job.submit_cycle);
+    check_truth(job);
+    return 1'b1;
+  endfunction
+
+  static function int circular_distance(int a, int b);
+    int distance;
+    distance = (a > b) ? a - b : b - a;
+    return (distance < NP - distance) ? distance : NP - distance;
+  endfunction
+
+  // The strongest peak must sit on the injected bin, phase and combination
+  function void check_truth(sbk_job job);
+    int        bin;
+    int        phase;
+    bit [31:0] combination;
+    if (!job.truth.valid) return;
+    phase       = int'(job.got[9][PHASE_W-1:0]);
+    bin         = int'(job.got[9][23:16]);
+    combination = job.got[10];
+    if (job.got[0][23:20] == 0 || bin != job.truth.bin
+        || circular_distance(phase, job.truth.phase) > job.truth.tolerance
+        || combination != job.truth.combination) begin
+      truth_failures++;
+      `SBK_ERROR(({"%s: seed %0d ctx %0d job %0d did not recover the injected signal\n",
+              "  expected bin %0d phase %0d combination 0x%08h, strongest peak bin %0d phase %0d ",
+              "combination 0x%08h (peak count %0d)"},
+             test_name, seed, job.ctx, job.number, job.truth.bin, job.truth.phase,
+             job.truth.combination, bin, phase, combination, job.got[0][23:20]));
+    end else begin
+      $display("[%0t] %s: injected bin %0d phase %0d combination 0x%08h recovered",
+               $time, test_name, bin, phase, combination);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Phase results against the model, for a failing record
+  // ===========================================================================
+
+  function void debug_results(sbk_job job);
+    sbk_result_t mine[$];
+    int          count;
+    int          offset;
+    int          shown;
+    shown = 0;
+
+    foreach (sbk_hub::results[i]) begin
+      sbk_result_t result;
+      result = sbk_hub::results[i];
+      if (result.tag.ctx == job.ctx && result.tag.job == 8'(job.number)
+          && result.kind == RESULT_NOISE && result.stat != sbk_model_noise_mean())
+        $display("  noise mean at result_bus 0x%08h, model 0x%08h", result.stat, sbk_model_noise_mean());
+    end
+
+    for (int b = 0; b < job.cfg.bin_count && shown < 4; b++) begin
+      mine.delete();
+      foreach (sbk_hub::results[i]) begin
+        sbk_result_t result;
+        result = sbk_hub::results[i];
+        if (result.tag.ctx == job.ctx && result.tag.job == 8'(job.number) && !result.tag.noise
+            && result.tag.bin == 8'(b) && result.kind == RESULT_PHASE)
+          mine.push_back(result);
+      end
+      count  = sbk_model_result_count(b);
+      offset = (mine.size() > count) ? mine.size() - count : 0;
+      if (mine.size() < count) begin
+        $display("  bin %0d: %0d phase results at result_bus, model has %0d", b, mine.size(), count);
+        shown++;
+      end
+      for (int i = 0; i < count && i + offset < mine.size(); i++) begin
+        sbk_result_t result;
+        result = mine[i + offset];
+        if (int'(result.phase) != sbk_model_result_phase(b, i)
+            || result.stat != sbk_model_result_stat(b, i)
+            || result.combination != sbk_model_result_combination(b, i)) begin
+          $display("%s", $sformatf({"  bin %0d result %0d: phase %0d stat 0x%08h comb 0x%08h, ",
+                                    "model phase %0d stat 0x%08h comb 0x%08h (model retried %0d)"},
+                                   b, i, result.phase, result.stat, result.combination,
+                                   sbk_model_result_phase(b, i), sbk_model_result_stat(b, i),
+                                   sbk_model_result_combination(b, i), sbk_model_bin_retried(b)));
+          shown++;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function void drop_results(sbk_job job);
+    sbk_result_t kept[$];
+    foreach (sbk_hub::results[i])
+      if (!(sbk_hub::results[i].tag.ctx == job.ctx && sbk_hub::results[i].tag.job == 8'(job.number)))
+        kept.push_back(sbk_hub::results[i]);
+    sbk_hub::results = kept;
+  endfunction
+endclass

@@ -1,0 +1,867 @@
+// =============================================================================
+// sbk_tb_tests.svh : named top-level tests selected by +SBK_TEST
+// =============================================================================
+
+class sbk_test_runner;
+  sbk_env      env;
+  string       name;
+  int unsigned seed;
+  bit          offload;
+  int          checks;
+  bit          error_flag;
+
+  // L5 and E5 code sets as loaded
+  sbk_code_set l5_data;
+  sbk_code_set l5_pilot;
+  sbk_code_set noise_code;
+  sbk_code_set e5a_data;
+  sbk_code_set e5a_pilot;
+  sbk_code_set e5b_data;
+
+  // L5 secondary codes, '1' for -1. The pilot code is the one of Table 3 in
+  // the reference paper on reducing the secondary code correlation complexity.
+  localparam string L5_DATA_SECONDARY  = "0000110101";
+  localparam string L5_PILOT_SECONDARY = "00000100110101001110";
+
+  localparam int SET_L5_DATA   = 0;
+  localparam int SET_L5_PILOT  = 1;
+  localparam int SET_NOISE     = 2;
+  localparam int SET_E5A_DATA  = 3;
+  localparam int SET_E5A_PILOT = 4;
+  localparam int SET_E5B_DATA  = 5;
+  localparam int SET_SPARE     = 6;
+
+  function new(virtual sbk_tb_sys_if sys, virtual sbk_tb_apb_if apb_vif,
+               virtual sbk_tb_axi_if axi_vif, virtual sbk_tb_fe_if fe_vif, bit offload);
+    this.offload = offload;
+    if (!$value$plusargs("SBK_SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    env = new(sys, apb_vif, axi_vif, fe_vif, offload);
+  endfunction
+
+  // ===========================================================================
+  // Test selection and verdict
+  // ===========================================================================
+
+  task automatic run();
+    if (!$value$plusargs("SBK_TEST=%s", name)) name = "dual_short";
+    env.sb.test_name = name;
+    env.sb.seed      = seed;
+    $display("[%0t] test %s, seed %0d, %s build, N %0d, W max %0d", $time, name, seed,
+             offload ? "offload" : "receiver", N, W_MAX);
+    make_codes();
+    env.start();
+
+    case (name)
+      "dual_short":      test_dual_short();
+      "dual_full":       test_dual_full();
+      "random_jobs":     test_random_jobs();
+      "e5a_pilot":       test_e5a(MODE_PILOT);
+      "e5a_dual":        test_e5a(MODE_DUAL);
+      "sec_boundary":    test_sec_boundary();
+      "code_slip":       test_code_slip();
+      "window_wrap":     test_window_wrap();
+      "overflow_retry":  test_overflow_retry();
+      "reset_capture":   test_reset_capture();
+      "reset_midjob":    test_reset_midjob();
+      "joined_capture":  test_joined_capture();
+      "submit_refusals": test_submit_refusals();
+      "axi_error":       test_axi_error();
+      "bin_interval":    test_bin_interval();
+      default:           $fatal(1, "unknown test %s", name);
+    endcase
+
+    finish();
+  endtask
+
+  task automatic finish();
+    repeat (100) @(posedge env.sys.core_clk);
+    checks += env.sb.records_checked;
+    if (env.sb.outstanding() != 0)
+      `SBK_ERROR(("%s: %0d accepted jobs never produced a record", name, env.sb.outstanding()));
+    if (sbk_hub::records.size() != 0)
+      `SBK_ERROR(("%s: %0d records were not expected", name, sbk_hub::records.size()));
+    if (checks == 0)
+      `SBK_ERROR(("%s: the test checked nothing", name));
+    if (sbk_hub::errors != 0 || env.sb.mismatches != 0 || env.sb.truth_failures != 0)
+      $fatal(1, "TEST FAILED %s seed %0d: %0d errors, %0d record mismatches, %0d missed detections",
+             name, seed, sbk_hub::errors, env.sb.mismatches, env.sb.truth_failures);
+    $display("TEST PASSED %s seed %0d: %0d records bit-exact, %0d checks, %0d APB transfers",
+             name, seed, env.sb.records_checked, checks, env.apb.transfers);
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Code sets
+  // ===========================================================================
+
+  function void make_codes();
+    l5_data = new();
+    l5_data.random_primary();
+    l5_data.secondary_from_text(L5_DATA_SECONDARY);
+    l5_pilot = new();
+    l5_pilot.random_primary();
+    l5_pilot.secondary_from_text(L5_PILOT_SECONDARY);
+    noise_code = new();
+    noise_code.random_primary();
+    noise_code.random_secondary(10);
+    e5a_data = new();
+    e5a_data.random_primary();
+    e5a_data.random_secondary(20);
+    e5a_pilot = new();
+    e5a_pilot.random_primary();
+    e5a_pilot.random_secondary(100);
+    e5b_data = new();
+    e5b_data.random_primary();
+    e5b_data.random_secondary(4);
+  endfunction
+
+  task automatic load_l5();
+    env.load_code_set(SET_L5_DATA, l5_data);
+    env.load_code_set(SET_L5_PILOT, l5_pilot);
+    env.load_code_set(SET_NOISE, noise_code);
+  endtask
+
+  task automatic load_e5();
+    env.load_code_set(SET_E5A_DATA, e5a_data);
+    env.load_code_set(SET_E5A_PILOT, e5a_pilot);
+    env.load_code_set(SET_E5B_DATA, e5b_data);
+  endtask
+
+  // ===========================================================================
+  // Job builders
+  // ===========================================================================
+
+  function real default_cn0();
+    return (LOG2_N < 15) ? 54.0 : 45.0;
+  endfunction
+
+  // Dual L5 job whose bin 'truth_bin' matches the signal's Doppler
+  function sbk_job_cfg l5_dual_cfg(int k, int log2_w, int bin_count, real low_hz);
+    sbk_job_cfg cfg;
+    cfg = new();
+    if (!cfg.randomize()) $fatal(1, "job configuration does not randomize");
+    cfg.mode      = MODE_DUAL;
+    cfg.channel   = 1'b0;
+    cfg.k         = 5'(k);
+    cfg.log2_w    = 4'(log2_w);
+    cfg.bin_count      = 8'(bin_count);
+    cfg.data_set  = SET_L5_DATA;
+    cfg.pilot_set = SET_L5_PILOT;
+    cfg.noise_set = SET_NOISE;
+    cfg.plan_bins(low_hz, 500.0 / real'(k));
+    return cfg;
+  endfunction
+
+  function sbk_signal l5_signal(sbk_job_cfg cfg, int truth_bin, real cn0);
+    sbk_signal signal;
+    signal = new(l5_data, l5_pilot);
+    signal.match_bin(cfg.carrier_word(truth_bin), cfg.rate_word(truth_bin));
+    signal.set_cn0(cn0);
+    return signal;
+  endfunction
+
+  // Offload job with the signal placed at a chosen phase and secondary period
+  function sbk_job offload_job(string tag, int ctx, sbk_job_cfg cfg, sbk_signal signal,
+                               int truth_bin, int phase, longint tier);
+    sbk_job job;
+    real    rate;
+    rate = real'(cfg.rate_word(truth_bin)) / RATE_ONE;
+    signal.place_boundary(real'(cfg.start) + real'(phase) * rate, int'(tier));
+    job = env.new_job(tag, ctx, cfg);
+    env.offload_snapshot(job, signal, $urandom_range(600, 0));
+    env.set_truth(job, signal, 0, truth_bin);
+    if (job.truth.phase != phase)
+      $fatal(1, "%s: signal placed at phase %0d but the truth gives %0d", tag, phase, job.truth.phase);
+    return job;
+  endfunction
+
+  // Phase inside the job's window
+  function int phase_in_window(sbk_job_cfg cfg, int margin);
+    int width;
+    width = 1 << cfg.log2_w;
+    return (int'(cfg.w0) + $urandom_range(width - 1 - margin, margin)) % NP;
+  endfunction
+
+  // Receiver job on a captured slot, window placed over the signal
+  function sbk_job receiver_job(string tag, int ctx, sbk_job_cfg cfg, sbk_signal signal,
+                                int truth_bin, int slot, longint unsigned first);
+    sbk_job job;
+    longint signal_base;
+    int     width;
+    cfg.source = 2'(slot);
+    cfg.length = 20'(SLOT_SAMPLES);
+    if (cfg.snapshot_needed() > SLOT_SAMPLES)
+      $fatal(1, "%s: K %0d does not fit one slot from start %0d", tag, cfg.k, cfg.start);
+    job = env.new_job(tag, ctx, cfg);
+    env.slot_snapshot(job, first, SLOT_SAMPLES, signal_base);
+    env.set_truth(job, signal, signal_base, truth_bin);
+    job.truth.tolerance = 1;
+    width  = 1 << cfg.log2_w;
+    cfg.w0 = 14'((job.truth.phase - $urandom_range(width - 3, 2) + NP) % NP);
+    return job;
+  endfunction
+
+  // ===========================================================================
+  // Dual L5 job that recovers the injected signal
+  // ===========================================================================
+
+  task automatic dual_job(string tag, int k, int log2_w, int bin_count);
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    int              truth_bin;
+    int              ctx;
+    longint unsigned first;
+    real             low_hz;
+
+    ctx       = $urandom_range(CTX - 1, 0);
+    truth_bin = $urandom_range(bin_count - 1, 0);
+    low_hz    = -2000.0 + real'($urandom_range(4000, 0));
+    cfg       = l5_dual_cfg(k, log2_w, bin_count, low_hz);
+    signal    = l5_signal(cfg, truth_bin, default_cn0());
+    load_l5();
+
+    if (offload) begin
+      job = offload_job(tag, ctx, cfg, signal, truth_bin, phase_in_window(cfg, 0),
+                        $urandom_range(199, 0));
+    end else begin
+      env.fe.source = signal;
+      cfg.start = 20'($urandom_range(12, 1));
+      env.wait_linked(100000);
+      env.capture_slot(ctx, 0, 1'b0, first);
+      job = receiver_job(tag, ctx, cfg, signal, truth_bin, 0, first);
+    end
+    env.submit_job(job);
+    env.wait_records(1);
+  endtask
+
+  task automatic test_dual_short();
+    dual_job("dual_short", 10, LOG2_W_MIN, 3);
+  endtask
+
+  task automatic test_dual_full();
+    dual_job("dual_full", 10, LOG2_W_MAX, 21);
+  endtask
+
+  // ===========================================================================
+  // Constrained-random jobs over several contexts
+  // ===========================================================================
+
+  task automatic test_random_jobs();
+    int         jobs;
+    sbk_job     job;
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    int         per_ctx[CTX];
+    int         ctx;
+    int         truth_bin;
+    bit         pilot_mode;
+    bit         e5;
+
+    if (!offload) $fatal(1, "random_jobs runs in the offload build");
+    load_l5();
+    load_e5();
+    jobs = $urandom_range(6, 3);
+    for (int n = 0; n < jobs; n++) begin
+      do ctx = $urandom_range(CTX - 1, 0); while (per_ctx[ctx] == QUEUE_DEPTH);
+      per_ctx[ctx]++;
+      pilot_mode = $urandom_range(1, 0);
+      e5         = $urandom_range(1, 0);
+
+      cfg = new();
+      if (!cfg.randomize() with { bin_count inside {[1:3]}; log2_w inside {[LOG2_W_MIN:LOG2_W_MIN + 1]}; })
+        $fatal(1, "job configuration does not randomize");
+      cfg.mode    = pilot_mode ? MODE_PILOT : MODE_DUAL;
+      cfg.channel = pilot_mode;
+      if (pilot_mode) cfg.k = 5'($urandom_range(20, 1));
+      cfg.data_set  = e5 ? SET_E5A_DATA : SET_L5_DATA;
+      cfg.pilot_set = e5 ? SET_E5A_PILOT : SET_L5_PILOT;
+      cfg.noise_set = SET_NOISE;
+      cfg.plan_bins(-3000.0 + real'($urandom_range(6000, 0)), 500.0 / real'(cfg.k));
+
+      truth_bin = $urandom_range(cfg.bin_count - 1, 0);
+      signal = new(e5 ? e5a_data : l5_data, e5 ? e5a_pilot : l5_pilot);
+      signal.match_bin(cfg.carrier_word(truth_bin), cfg.rate_word(truth_bin));
+      signal.set_cn0(default_cn0() + 6.0 - real'($urandom_range(12, 0)));
+      job = offload_job($sformatf("random_%0d", n), ctx, cfg, signal, truth_bin,
+                        phase_in_window(cfg, 0), $urandom_range(499, 0));
+      job.truth.valid = 1'b0;
+      env.submit_job(job);
+    end
+    env.wait_records(jobs);
+  endtask
+
+  // ===========================================================================
+  // E5a codes, 100 pilot hypotheses per phase or more
+  // ===========================================================================
+
+  task automatic test_e5a(sbk_mode_e mode);
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    int         truth_bin;
+    int         bin_total;
+
+    if (!offload) $fatal(1, "the E5a tests run in the offload build");
+    if (!$value$plusargs("SBK_BINS=%d", bin_total)) bin_total = 3;
+    load_l5();
+    load_e5();
+    cfg = new();
+    if (!cfg.randomize() with { bin_count == 8'(bin_total); log2_w == LOG2_W_MIN + 1; k == 8; })
+      $fatal(1, "job configuration does not randomize");
+    cfg.mode      = mode;
+    cfg.channel   = (mode == MODE_PILOT);
+    cfg.data_set  = SET_E5A_DATA;
+    cfg.pilot_set = SET_E5A_PILOT;
+    cfg.noise_set = SET_NOISE;
+    cfg.plan_bins(-1500.0 + real'($urandom_range(3000, 0)), 500.0 / real'(cfg.k));
+
+    truth_bin = $urandom_range(bin_total - 1, 0);
+    signal = new(e5a_data, e5a_pilot);
+    signal.match_bin(cfg.carrier_word(truth_bin), cfg.rate_word(truth_bin));
+    signal.set_cn0(default_cn0());
+    job = offload_job(mode == MODE_PILOT ? "e5a_pilot" : "e5a_dual", $urandom_range(CTX - 1, 0), cfg,
+                      signal, truth_bin, phase_in_window(cfg, 0), $urandom_range(999, 0));
+    env.submit_job(job);
+    env.wait_records(1);
+  endtask
+
+  // ===========================================================================
+  // Data secondary-code boundary inside the K blocks
+  // ===========================================================================
+
+  task automatic test_sec_boundary();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    longint     tier;
+    int         symbol;
+
+    if (!offload) $fatal(1, "sec_boundary runs in the offload build");
+    cfg    = l5_dual_cfg(10, LOG2_W_MIN, 2, -1000.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    load_l5();
+
+    // block 0 at data secondary chip d > 0, with a bit transition at the next symbol
+    tier   = 20 * $urandom_range(9, 1) + $urandom_range(9, 1);
+    symbol = sbk_signal::floor_div(tier, 10);
+    signal.force_nav(symbol, $urandom_range(1, 0) ? 1 : -1);
+    signal.force_nav(symbol + 1, -signal.nav_sign(symbol));
+
+    job = offload_job("sec_boundary", 0, cfg, signal, 1, phase_in_window(cfg, 0), tier);
+    if (!job.truth.crossing || job.truth.combination[16] == job.truth.combination[17])
+      $fatal(1, "sec_boundary: the injected signal has no transition inside the blocks");
+    checks++;
+    $display("[%0t] sec_boundary: data chip %0d at block 0, transition after block %0d",
+             $time, sbk_signal::modulo(tier, 10), 9 - sbk_signal::modulo(tier, 10));
+    env.submit_job(job);
+    env.wait_records(1);
+  endtask
+
+  // ===========================================================================
+  // Code Doppler that slips one input sample across ten periods
+  // ===========================================================================
+
+  task automatic test_code_slip();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    real        doppler_hz;
+    real        slip;
+
+    if (!offload) $fatal(1, "code_slip runs in the offload build");
+    doppler_hz = L5_CARRIER_HZ / (10.0 * PERIOD_IN);
+    if ($urandom_range(1, 0)) doppler_hz = -doppler_hz;
+    cfg    = l5_dual_cfg(10, LOG2_W_MIN, 3, doppler_hz - 50.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    load_l5();
+
+    slip = signal.code_doppler * PERIOD_IN * 10.0;
+    if (slip < 0.0) slip = -slip;
+    if (slip < 0.9 || slip > 1.1) $fatal(1, "code_slip: the signal slips %f samples, not one", slip);
+    checks++;
+    $display("[%0t] code_slip: Doppler %0.1f Hz, code slips %0.3f input samples over ten periods",
+             $time, doppler_hz, slip);
+
+    job = offload_job("code_slip", $urandom_range(CTX - 1, 0), cfg, signal, 1,
+                      phase_in_window(cfg, 0), $urandom_range(199, 0));
+    env.submit_job(job);
+    env.wait_records(1);
+  endtask
+
+  // ===========================================================================
+  // Window that wraps the code period
+  // ===========================================================================
+
+  task automatic test_window_wrap();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    int         width;
+    int         phase;
+
+    if (!offload) $fatal(1, "window_wrap runs in the offload build");
+    cfg    = l5_dual_cfg(10, LOG2_W_MIN, 2, 250.0);
+    signal = l5_signal(cfg, 0, default_cn0());
+    load_l5();
+
+    width  = 1 << cfg.log2_w;
+    cfg.w0 = 14'(NP - width / 2 + $urandom_range(8, 0) - 4);
+    phase  = (int'(cfg.w0) + $urandom_range(width - 2, NP - int'(cfg.w0) + 1)) % NP;
+    $display("[%0t] window_wrap: w0 %0d, W %0d, injected phase %0d", $time, cfg.w0, width, phase);
+    job = offload_job("window_wrap", $urandom_range(CTX - 1, 0), cfg, signal, 0, phase,
+                      $urandom_range(199, 0));
+    env.submit_job(job);
+    env.wait_records(1);
+  endtask
+
+  // ===========================================================================
+  // Strong signal, overflowed bin retried with the safe schedule
+  // ===========================================================================
+
+  task automatic test_overflow_retry();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+
+    if (!offload) $fatal(1, "overflow_retry runs in the offload build");
+    cfg    = l5_dual_cfg(10, LOG2_W_MIN, 2, -750.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    signal.noise_on  = 1'b0;
+    signal.amplitude = 20.0;
+    load_l5();
+
+    job = offload_job("overflow_retry", $urandom_range(CTX - 1, 0), cfg, signal, 1,
+                      phase_in_window(cfg, 0), $urandom_range(199, 0));
+    job.expect_retry = 1'b1;
+    env.submit_job(job);
+    env.wait_records(1);
+
+    if (env.sb.finished.size() == 0 || env.sb.finished[$].got[0][31:24] == 0)
+      `SBK_ERROR(("overflow_retry: the record reports no retry"));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Each reset alone in mid-capture, capture in the first linked cycle
+  // ===========================================================================
+
+  task automatic test_reset_capture();
+    sbk_job_cfg      cfg[2];
+    sbk_signal       signal;
+    sbk_job          job;
+    longint unsigned first[2];
+    longint unsigned count_at_write;
+    bit [31:0]       value;
+    int              state;
+    int              owner;
+
+    if (offload) $fatal(1, "reset_capture runs in the receiver build");
+    for (int s = 0; s < 2; s++) begin
+      cfg[s] = l5_dual_cfg(4, LOG2_W_MIN, 2, -500.0);
+      cfg[s].start = 20'($urandom_range(40, 1));
+    end
+    cfg[1].plan_bins(-500.0, 125.0);
+    signal = l5_signal(cfg[0], 1, default_cn0());
+    env.fe.source = signal;
+    env.fe.gap_percent = 1;
+    env.wait_linked(100000);
+
+    // core reset alone in mid-capture
+    env.capture_write(0, 2'b01, 1'b0, 1'b0, count_at_write);
+    repeat ($urandom_range(3000, 500)) @(posedge env.sys.fe_clk);
+    env.core_reset($urandom_range(20, 8));
+    env.capture_write(0, 2'b01, 1'b1, 1'b1, count_at_write);
+    checks++;
+    slot_state_is(0, SLOT_FREE, "after a core reset in mid-capture");
+    apb_after_reset();
+    env.wait_linked(100000);
+    env.capture_slot(0, 0, 1'b1, first[0]);
+
+    // slot 0 goes through a job while the front end is reset
+    load_l5();
+    job = receiver_job("reset_capture_slot0", 0, cfg[0], signal, 1, 0, first[0]);
+    env.submit_job(job);
+
+    // front-end reset alone in mid-capture
+    env.capture_write(1, 2'b10, 1'b0, 1'b0, count_at_write);
+    repeat ($urandom_range(3000, 500)) @(posedge env.sys.fe_clk);
+    env.fe_reset($urandom_range(12, 8));
+    @(posedge env.sys.core_clk);
+    env.capture_write(1, 2'b10, 1'b1, 1'b1, count_at_write);
+    checks++;
+    env.wait_slot_state(1, SLOT_FREE, 200000);
+    env.wait_linked(100000);
+    env.capture_slot(1, 1, 1'b1, first[1]);
+    slot_state_is(0, SLOT_VALID, "after a front-end reset while it was valid");
+
+    job = receiver_job("reset_capture_slot1", 1, cfg[1], signal, 1, 1, first[1]);
+    job.truth.valid = 1'b0;
+    env.submit_job(job);
+    env.wait_records(2);
+  endtask
+
+  // ===========================================================================
+  // Core reset in mid-job under AXI traffic, then a clean job
+  // ===========================================================================
+
+  task automatic test_reset_midjob();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    bit [31:0]  value;
+    int         commits;
+
+    if (!offload) $fatal(1, "reset_midjob runs in the offload build");
+    load_l5();
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 4, 0.0);
+    signal = l5_signal(cfg, 2, default_cn0());
+    job    = offload_job("reset_midjob_dropped", $urandom_range(CTX - 1, 0), cfg, signal, 2,
+                         phase_in_window(cfg, 0), 0);
+    env.submit_job(job);
+
+    // wait for the first committed bin, then reset with bursts in flight
+    commits = 0;
+    while (commits == 0) begin
+      @(posedge env.sys.core_clk);
+      foreach (sbk_hub::bin_events[i]) commits += sbk_hub::bin_events[i].commit && !sbk_hub::bin_events[i].tag.noise;
+    end
+    repeat ($urandom_range(2000, 1)) @(posedge env.sys.core_clk);
+    $display("[%0t] reset_midjob: core reset with %0d bursts outstanding", $time, env.axi.pending.size());
+    env.core_reset($urandom_range(20, 8));
+
+    // first cycle after reset
+    env.apb.transfer(1'b0, REG_ID, 32'h0, value, error_flag, 1'b1);
+    if (value !== ID_VALUE || error_flag)
+      `SBK_ERROR(("ID read in the first cycle after reset gave 0x%08h, PSLVERR %0d", value, error_flag));
+    apb_after_reset();
+    repeat (5000) @(posedge env.sys.core_clk);
+    if (sbk_hub::records.size() != 0) `SBK_ERROR(("a job dropped by the core reset wrote a record"));
+    checks++;
+
+    // the engine runs a new job bit-exact
+    load_l5();
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 2, 250.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    job    = offload_job("reset_midjob_after", $urandom_range(CTX - 1, 0), cfg, signal, 1,
+                         phase_in_window(cfg, 0), 0);
+    env.submit_job(job);
+    env.wait_records(1);
+  endtask
+
+  // ===========================================================================
+  // Joined capture of both slots for a 20-period pilot job
+  // ===========================================================================
+
+  task automatic test_joined_capture();
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    longint unsigned count_at_write;
+    longint unsigned first;
+    longint          signal_base;
+    bit [31:0]       value;
+    int              ctx;
+    int              width;
+
+    if (offload) $fatal(1, "joined_capture runs in the receiver build");
+    ctx = $urandom_range(CTX - 1, 0);
+    cfg = new();
+    if (!cfg.randomize() with { bin_count == 2; log2_w == LOG2_W_MIN; })
+      $fatal(1, "job configuration does not randomize");
+    cfg.mode      = MODE_PILOT;
+    cfg.channel   = 1'b1;
+    cfg.k         = 5'd20;
+    cfg.data_set  = SET_L5_DATA;
+    cfg.pilot_set = SET_L5_PILOT;
+    cfg.noise_set = SET_NOISE;
+    cfg.source    = SOURCE_JOINED;
+    cfg.length    = 20'(2 * SLOT_SAMPLES);
+    cfg.plan_bins(-400.0, 25.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    env.fe.source = signal;
+    load_l5();
+
+    env.wait_linked(100000);
+    env.capture_write(ctx, 2'b11, 1'b0, 1'b0, count_at_write);
+    env.wait_slot_state(1, SLOT_VALID, 64'd8 * SLOT_SAMPLES * 32);
+    env.apb.read_ok(REG_SLOT_STATUS, value);
+    if (value[1:0] != SLOT_VALID || value[3:2] != 2'(ctx) || value[7:6] != 2'(ctx) || !value[8])
+      `SBK_ERROR(("SLOT_STATUS 0x%08h after a joined capture for ctx %0d", value, ctx));
+    env.apb.read_ok(REG_SLOT0_FIRST, value);
+    first = value;
+    if (first < count_at_write)
+      `SBK_ERROR(("joined capture starts at count %0d, before the write at %0d", first, count_at_write));
+    env.apb.read_ok(REG_SLOT1_FIRST, value);
+    if (value !== 32'(first + SLOT_SAMPLES))
+      `SBK_ERROR(("slot 1 of a joined capture starts at count %0d, expected %0d", value, first + SLOT_SAMPLES));
+    checks++;
+
+    job = env.new_job("joined_capture", ctx, cfg);
+    env.slot_snapshot(job, first, 2 * SLOT_SAMPLES, signal_base);
+    env.set_truth(job, signal, signal_base, 1);
+    job.truth.tolerance = 1;
+    width  = 1 << cfg.log2_w;
+    cfg.w0 = 14'((job.truth.phase - $urandom_range(width - 3, 2) + NP) % NP);
+    env.submit_job(job);
+    env.wait_records(1);
+  endtask
+
+  task automatic slot_state_is(int slot, int expected, string when);
+    int state;
+    int owner;
+    env.slot_state(slot, state, owner);
+    if (state != expected) `SBK_ERROR(("slot %0d in state %0d %s, expected %0d", slot, state, when, expected));
+    checks++;
+  endtask
+
+  // Registers back at reset values after a core reset
+  task automatic apb_after_reset();
+    bit [31:0] value;
+    env.apb.read_ok(REG_ID, value);
+    if (value !== ID_VALUE) `SBK_ERROR(("ID reads 0x%08h after a core reset", value));
+    env.apb.read_ok(REG_IRQ_ENABLE, value);
+    if (value !== 32'h0) `SBK_ERROR(("IRQ_ENABLE reads 0x%08h after a core reset, expected 0", value));
+    for (int c = 0; c < CTX; c++) begin
+      env.apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(c) + CTX_RECORD_COUNT, value);
+      if (value !== 32'h0) `SBK_ERROR(("ctx %0d RECORD_COUNT %0d after a core reset", c, value));
+    end
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Submission refusals
+  // ===========================================================================
+
+  task automatic refuse(int ctx, sbk_job_cfg cfg, sbk_submit_e expected);
+    bit accepted;
+    int entries_before;
+    int entries_after;
+    env.queue_entries(ctx, entries_before);
+    env.submit(ctx, cfg, expected, accepted);
+    env.queue_entries(ctx, entries_after);
+    if (entries_after != entries_before)
+      `SBK_ERROR(("ctx %0d queue went from %0d to %0d on a refused submission", ctx, entries_before, entries_after));
+    checks++;
+  endtask
+
+  task automatic test_submit_refusals();
+    sbk_job_cfg      good;
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    sbk_code_set     bad_length;
+    sbk_code_set     long_length;
+    sbk_code_set     odd_length;
+    longint unsigned first;
+    longint unsigned count_at_write;
+    bit [31:0]       value;
+    bit              error;
+    int              entries;
+
+    load_l5();
+    bad_length = new();
+    bad_length.random_primary();
+    bad_length.random_secondary(8);
+    bad_length.length_field = 0;
+    long_length = new();
+    long_length.random_primary();
+    long_length.random_secondary(100);
+    long_length.length_field = 101;
+    odd_length = new();
+    odd_length.random_primary();
+    odd_length.random_secondary(3);
+    env.load_code_set(SET_E5A_DATA, bad_length);
+    env.load_code_set(SET_E5A_PILOT, long_length);
+    env.load_code_set(SET_E5B_DATA, odd_length);
+
+    // register map basics
+    env.apb.read(16'h0FC, value, error);
+    if (value !== 32'h0 || error) `SBK_ERROR(("unmapped read gave 0x%08h, PSLVERR %0d", value, error));
+    env.apb.write(REG_ID, 32'hFFFF_FFFF, error);
+    env.apb.read_ok(REG_ID, value);
+    if (value !== ID_VALUE) `SBK_ERROR(("ID changed to 0x%08h by a write", value));
+    if (offload) begin
+      env.apb.write(REG_CAPTURE, 32'h01, error);
+      if (!error) `SBK_ERROR(("CAPTURE in the offload build completed without PSLVERR"));
+    end
+    checks++;
+
+    good   = l5_dual_cfg(4, LOG2_W_MIN, 2, 0.0);
+    good.start = 20'($urandom_range(16, 1));
+    signal = l5_signal(good, 0, default_cn0());
+    if (offload) begin
+      job = offload_job("refusal_reference", 0, good, signal, 0, phase_in_window(good, 0), 0);
+    end else begin
+      env.fe.source = signal;
+      env.wait_linked(100000);
+      env.capture_slot(0, 0, 1'b0, first);
+      env.capture_write(1, 2'b01, 1'b1, 1'b0, count_at_write);
+      env.release_slots(1, 2'b01, 1'b1);
+      job = receiver_job("refusal_reference", 0, good, signal, 0, 0, first);
+    end
+    job.truth.valid = 1'b0;
+
+    // one fault at a time, in the order of the status table
+    cfg = good.copy(); cfg.mode = 3'd2;                             refuse(0, cfg, SUBMIT_BAD_MODE);
+    cfg = good.copy(); cfg.mode = 3'd7;                             refuse(0, cfg, SUBMIT_BAD_MODE);
+    cfg = good.copy(); cfg.k = 5'd0;                                refuse(0, cfg, SUBMIT_BAD_K);
+    cfg = good.copy(); cfg.k = 5'd11;                               refuse(0, cfg, SUBMIT_BAD_K);
+    cfg = good.copy(); cfg.mode = MODE_PILOT; cfg.k = 5'd21;        refuse(0, cfg, SUBMIT_BAD_K);
+    cfg = good.copy(); cfg.data_set = SET_E5B_DATA; cfg.k = 5'd2;   refuse(0, cfg, SUBMIT_BAD_K);
+    cfg = good.copy(); cfg.log2_w = 4'(LOG2_W_MIN - 1);             refuse(0, cfg, SUBMIT_BAD_WINDOW);
+    cfg = good.copy(); cfg.log2_w = 4'(LOG2_W_MAX + 1);             refuse(0, cfg, SUBMIT_BAD_WINDOW);
+    cfg = good.copy(); cfg.mode = MODE_PILOT; cfg.channel = 1'b1;
+    cfg.pilot_set = SET_E5A_DATA;                                   refuse(0, cfg, SUBMIT_BAD_CODES);
+    cfg = good.copy(); cfg.mode = MODE_PILOT; cfg.channel = 1'b1;
+    cfg.pilot_set = SET_E5A_PILOT;                                  refuse(0, cfg, SUBMIT_BAD_CODES);
+    cfg = good.copy(); cfg.bin_count = 8'd0;                             refuse(0, cfg, SUBMIT_BAD_BINS);
+    cfg = good.copy(); cfg.r0 = RATE_ONE_WORD - 1; cfg.dr = 0;           refuse(0, cfg, SUBMIT_BAD_RATE);
+    cfg = good.copy(); cfg.bin_count = 8'd2; cfg.dr = 32'h8000_0000 - good.r0;
+    if (offload) cfg.length = 20'(good.start + (good.k + 1) * NP * 2 + 3);
+    refuse(0, cfg, SUBMIT_BAD_RATE);
+
+    // the first failing check is reported
+    cfg = good.copy(); cfg.mode = 3'd3; cfg.k = 5'd0; cfg.bin_count = 0; refuse(0, cfg, SUBMIT_BAD_MODE);
+    cfg = good.copy(); cfg.log2_w = 4'd2; cfg.bin_count = 8'd0;          refuse(0, cfg, SUBMIT_BAD_WINDOW);
+
+    // snapshot source
+    if (offload) begin
+      cfg = good.copy(); cfg.length = 20'(good.snapshot_needed() - 1);
+      refuse(0, cfg, SUBMIT_BAD_SOURCE);
+    end else begin
+      cfg = good.copy(); cfg.source = SOURCE_SLOT1;                 refuse(0, cfg, SUBMIT_BAD_SOURCE);
+      cfg = good.copy(); cfg.source = SOURCE_JOINED;                refuse(0, cfg, SUBMIT_BAD_SOURCE);
+      cfg = good.copy();                                            refuse(1, cfg, SUBMIT_BAD_SOURCE);
+    end
+
+    // queue full after four accepted jobs, one of them in pilot mode with a
+    // data set that pilot mode does not name
+    for (int n = 0; n < QUEUE_DEPTH; n++) begin
+      sbk_job copy;
+      copy = env.new_job($sformatf("queued_%0d", n), 0, good.copy());
+      if (n == 1) begin
+        copy.cfg.mode     = MODE_PILOT;
+        copy.cfg.channel  = 1'b1;
+        copy.cfg.data_set = SET_E5A_DATA;
+      end
+      copy.snapshot = job.snapshot;
+      copy.truth.valid = 1'b0;
+      env.submit_job(copy);
+    end
+    env.queue_entries(0, entries);
+    if (entries != QUEUE_DEPTH) `SBK_ERROR(("QUEUE shows %0d entries after four submissions", entries));
+    refuse(0, good.copy(), SUBMIT_QUEUE_FULL);
+
+    // a code set or slot named by a queued job stays untouched
+    env.load_code_set(SET_L5_DATA, noise_code, 1'b1);
+    if (!offload) begin
+      env.release_slots(0, 2'b01, 1'b1);
+      env.capture_write(1, 2'b11, 1'b1, 1'b0, count_at_write);
+    end
+    checks++;
+
+    env.wait_records(QUEUE_DEPTH);
+    repeat (50) @(posedge env.sys.core_clk);
+    env.queue_entries(0, entries);
+    if (entries != 0) `SBK_ERROR(("QUEUE shows %0d entries after every record", entries));
+    if (!offload) begin
+      env.release_slots(0, 2'b01, 1'b0);
+      slot_state_is(0, SLOT_FREE, "after its release");
+    end
+  endtask
+
+  // ===========================================================================
+  // AXI read error on the first burst of a bin
+  // ===========================================================================
+
+  task automatic test_axi_error();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    sbk_job     other;
+    sbk_tag_t   tag;
+    int         ctx;
+    int         fail_bin;
+
+    if (!offload) $fatal(1, "axi_error runs in the offload build");
+    load_l5();
+    ctx      = $urandom_range(CTX - 1, 0);
+    fail_bin = $urandom_range(2, 1);
+    cfg      = l5_dual_cfg(4, LOG2_W_MIN, 3, -250.0);
+    signal   = l5_signal(cfg, 0, default_cn0());
+    job      = offload_job("axi_error", ctx, cfg, signal, 0, phase_in_window(cfg, 0), 0);
+    job.expect_axi_error = 1'b1;
+    job.fail_bin         = fail_bin;
+    job.truth.valid      = 1'b0;
+
+    tag       = '0;
+    tag.ctx   = 2'(ctx);
+    tag.job   = 8'(env.next_job[ctx]);
+    tag.bin   = 8'(fail_bin);
+    env.axi.arm_error(tag);
+    env.submit_job(job);
+
+    // another context's job must still complete bit-exact
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 2, 500.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    other  = offload_job("after_error", (ctx + 1) % CTX, cfg, signal, 1, phase_in_window(cfg, 0), 3);
+    env.submit_job(other);
+    env.wait_records(2);
+
+    if (!env.axi.injected) `SBK_ERROR(("axi_error: no burst of bin %0d was read, so no error was injected", fail_bin));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Steady-state bin interval under random AXI latency
+  // ===========================================================================
+
+  task automatic test_bin_interval();
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    longint unsigned previous;
+    longint unsigned interval;
+    longint unsigned worst;
+    longint unsigned limit;
+    int              commits;
+    int              bin_count;
+
+    if (!offload) $fatal(1, "bin_interval runs in the offload build");
+    bin_count  = 4;
+    limit = (LOG2_N == 15) ? 280000 : (280000 >> (15 - LOG2_N));
+    env.axi.max_latency = 600;
+    load_l5();
+    cfg    = l5_dual_cfg(10, LOG2_W_MAX, bin_count, -500.0);
+    signal = l5_signal(cfg, 2, default_cn0());
+    job    = offload_job("bin_interval", 0, cfg, signal, 2, phase_in_window(cfg, 0), 0);
+    env.submit_job(job);
+    env.wait_records(1);
+
+    commits = 0;
+    worst   = 0;
+    foreach (sbk_hub::bin_events[i]) begin
+      sbk_bin_event_t event_entry;
+      event_entry = sbk_hub::bin_events[i];
+      if (event_entry.tag.ctx != 2'(job.ctx) || event_entry.tag.job != 8'(job.number)
+          || event_entry.tag.noise || !event_entry.commit) continue;
+      if (commits > 0) begin
+        interval = event_entry.cycle - previous;
+        if (interval > worst) worst = interval;
+        $display("[%0t] bin_interval: bin %0d committed %0d core cycles after the previous bin",
+                 $time, event_entry.tag.bin, interval);
+      end
+      previous = event_entry.cycle;
+      commits++;
+    end
+    if (commits != bin_count) `SBK_ERROR(("bin_interval: %0d bin commits seen on job_bus, expected %0d", commits, bin_count));
+    $display("[%0t] bin_interval: worst steady-state bin interval %0d core cycles, limit %0d, %0d bursts at most in flight",
+             $time, worst, limit, env.axi.max_outstanding);
+    if (worst == 0 || worst > limit)
+      `SBK_ERROR(("bin_interval: worst bin interval %0d core cycles against a limit of %0d", worst, limit));
+    checks++;
+  endtask
+endclass

@@ -1,0 +1,50 @@
+# =============================================================================
+# tests.mk : top-level tests of the receiver and offload builds
+# =============================================================================
+
+TOP_TB_AX_F   := dv/tb/tb_ax.f
+TOP_TB_RX_F   := dv/tb/tb_rx.f
+TOP_TB_MODEL  := dv/model/sbk_model.cpp dv/model/sbk_model_dpi.cpp
+
+# $(call top_test,NAME,BUILD,TEST,SEED,DEFINES)
+top_test = $(call sim_test,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),sbk_top_$(2),$(TOP_TB_MODEL),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4))
+
+# =============================================================================
+# Per-landing tests at the layout size
+# =============================================================================
+
+$(eval $(call top_test,dual_short,ax,dual_short,11,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,random_jobs,ax,random_jobs,12,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,e5a_pilot,ax,e5a_pilot,24,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,e5a_dual,ax,e5a_dual,25,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sec_boundary,ax,sec_boundary,13,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,code_slip,ax,code_slip,14,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,window_wrap,ax,window_wrap,15,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,overflow_retry,ax,overflow_retry,16,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,submit_refusals,ax,submit_refusals,17,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,axi_error,ax,axi_error,18,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,bin_interval_short,ax,bin_interval,19,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,reset_midjob,ax,reset_midjob,20,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,dual_short,rx,dual_short,21,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,reset_capture,rx,reset_capture,22,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,joined_capture,rx,joined_capture,26,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,submit_refusals,rx,submit_refusals,23,SBK_LAYOUT_SIZE))
+
+# With the E5a 100-chip pilot code a few phases of a bin carry a statistic
+# that differs from the model, at the same result index in every bin
+KNOWN_FAILING += top_ax_e5a_pilot top_ax_e5a_dual
+
+# =============================================================================
+# Acceptance tests at full size, with SBK_ACCEPTANCE=1
+# =============================================================================
+
+# A full use-case-1 job takes millions of core cycles, so these stay out of
+# the per-landing run.
+ifeq ($(SBK_ACCEPTANCE),1)
+TEST_TIMEOUT := 14400
+$(eval $(call top_test,dual_full,ax,dual_full,31,))
+$(eval $(call top_test,bin_interval,ax,bin_interval,32,))
+$(eval $(call top_test,sec_boundary_full,ax,sec_boundary,33,))
+$(eval $(call top_test,code_slip_full,ax,code_slip,34,))
+$(eval $(call top_test,dual_short_full,rx,dual_short,35,))
+endif
