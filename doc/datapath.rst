@@ -196,13 +196,14 @@ schedules.
    ========== ============================ ============ ============
    Schedule   Stages scaled                Full size    Layout size
    ========== ============================ ============ ============
-   Forward    odd ``s`` below ``S - 3``    ``0x0AAA``   ``0x0AA``
+   Forward    even ``s``, last odd ``s``   ``0x7555``   ``0xD55``
    Inverse    even ``s``                   ``0x5555``   ``0x555``
    Safe       every stage                  ``0x7FFF``   ``0xFFF``
    ========== ============================ ============ ============
 
-The output exponent of a frame is its input exponent plus the number of
-scaled stages. Exponents are unsigned and never exceed 66, so they fit the
+The forward schedule keeps the noise of a signal block near 4-bit full
+scale clear of saturation. The output exponent of a frame is its input
+exponent plus the number of scaled stages. Exponents are unsigned and never exceed 66, so they fit the
 7-bit exponent field. The safe schedule cannot saturate when no input component
 exceeds 65,536 in magnitude, which holds for every frame the engine builds.
 

@@ -81,10 +81,13 @@ package sbk_pkg;
   // FFT scaling schedules, bit s scales stage s by one half
   // ===========================================================================
 
+  // Even stages and the last odd stage, which holds receiver noise near
+  // 4-bit full scale clear of saturation
   function automatic logic [FFT_STAGES-1:0] sched_fwd_nominal();
     logic [FFT_STAGES-1:0] sched;
     sched = '0;
-    for (int s = 1; s < FFT_STAGES - 3; s += 2) sched[s] = 1'b1;
+    for (int s = 0; s < FFT_STAGES; s += 2) sched[s] = 1'b1;
+    sched[FFT_STAGES-1-(FFT_STAGES%2)] = 1'b1;
     return sched;
   endfunction
 

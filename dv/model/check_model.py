@@ -69,7 +69,8 @@ def error_bounds(log2_n, sched):
 
 
 def sched_fwd_nominal(log2_n):
-    return sum(1 << s for s in range(1, log2_n - 3, 2))
+    last_odd = log2_n - 1 - (log2_n % 2)
+    return sum(1 << s for s in range(0, log2_n, 2)) | (1 << last_odd)
 
 
 def sched_inv_nominal(log2_n):

@@ -51,7 +51,8 @@ uint32_t to_float(uint64_t value, int exponent) {
 
 uint32_t sched_fwd_nominal(int log2_n) {
   uint32_t sched = 0;
-  for (int s = 1; s < log2_n - 3; s += 2) sched |= 1u << s;
+  for (int s = 0; s < log2_n; s += 2) sched |= 1u << s;
+  sched |= 1u << (log2_n - 1 - (log2_n % 2));
   return sched;
 }
 
