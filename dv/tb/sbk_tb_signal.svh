@@ -81,8 +81,12 @@ class sbk_signal;
 
   // levels in units of the sample value 2c - 15
   real         amplitude;
-  real         noise_sigma = 3.0;
+  real         noise_sigma = 6.0;
   bit          noise_on    = 1'b1;
+
+  // continuous-wave interferer
+  real         cw_amplitude = 0.0;
+  real         cw_hz        = 0.0;
 
   bit          nav[];
 
@@ -185,6 +189,11 @@ class sbk_signal;
     base_q  = amplitude * 0.7071067811865476 * real'(pilot_value);
     value_i = base_i * $cos(phase) - base_q * $sin(phase);
     value_q = base_i * $sin(phase) + base_q * $cos(phase);
+    if (cw_amplitude != 0.0) begin
+      phase    = TWO_PI * cw_hz * PERIOD_S / PERIOD_IN * real'(index);
+      value_i += cw_amplitude * $cos(phase);
+      value_q += cw_amplitude * $sin(phase);
+    end
     if (noise_on) begin
       value_i += noise_sigma * gauss();
       value_q += noise_sigma * gauss();

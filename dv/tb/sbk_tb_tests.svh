@@ -417,7 +417,7 @@ class sbk_test_runner;
   endtask
 
   // ===========================================================================
-  // Strong signal, overflowed bin retried with the safe schedule
+  // Strong interferer, overflowed bins retried with the safe schedule
   // ===========================================================================
 
   task automatic test_overflow_retry();
@@ -428,8 +428,8 @@ class sbk_test_runner;
     if (!offload) $fatal(1, "overflow_retry runs in the offload build");
     cfg    = l5_dual_cfg(10, LOG2_W_MIN, 2, -750.0);
     signal = l5_signal(cfg, 1, default_cn0());
-    signal.noise_on  = 1'b0;
-    signal.amplitude = 20.0;
+    signal.cw_amplitude = 10.0;
+    signal.cw_hz        = 3100.0;
     load_l5();
 
     job = offload_job("overflow_retry", $urandom_range(CTX - 1, 0), cfg, signal, 1,
