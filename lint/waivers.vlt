@@ -7,3 +7,22 @@
 // Shared package
 // The package holds the constants of every unit, and no build reads them all.
 lint_off -rule UNUSEDPARAM -file "*/sbk_pkg.sv"
+
+// Snapshot beats
+// The wipe pairs beats with its requests by order, and read errors reach the
+// scheduler on their own interface, so the beat tag and error flag are read by
+// checkers and monitors only.
+lint_off -rule UNUSEDSIGNAL -file "*sbk_snap_if.sv" -match "*Signal is not used: 'beat_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_snap_if.sv" -match "*Signal is not used: 'beat_error'*"
+
+// Each build's ingest reads only its own snapshot source: the receiver the
+// slot selection in bits 41:40, the offload build the base address in bits 39:0.
+lint_off -rule UNUSEDSIGNAL -file "*sbk_snap_if.sv" -match "*Bits of signal are not used: 'req'?41:40?*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_snap_if.sv" -match "*Bits of signal are not used: 'req'?39:0?*"
+
+// AXI read data
+// Every read uses one ID, the landing buffer counts beats, and RRESP[1] alone
+// tells SLVERR and DECERR from OKAY, so RID, RLAST and RRESP[0] are unused.
+lint_off -rule UNUSEDSIGNAL -file "*sbk_axi_rd_if.sv" -match "*Signal is not used: 'rid'*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_axi_rd_if.sv" -match "*Signal is not used: 'rlast'*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_axi_rd_if.sv" -match "*Bits of signal are not used: 'rresp'?0?*"
