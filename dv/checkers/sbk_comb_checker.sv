@@ -1,0 +1,305 @@
+// =============================================================================
+// sbk_comb_checker.sv : assertions on the combiner streams and interlock
+// =============================================================================
+
+module sbk_comb_checker
+  import sbk_pkg::*;
+  import sbk_comb_pkg::*;
+#(
+  localparam int WR_PORTS  = 2,
+  localparam int BIN_END_W = $bits(sbk_tag_t) + 2,
+  localparam int SETS_W    = $clog2(CONTEXTS + 1)
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // plane port
+  input logic                        hdr_valid,
+  input logic                        hdr_ready,
+  input sbk_bin_hdr_t                hdr,
+  input logic                        wr_ready,
+  input logic         [WR_PORTS-1:0] wr_valid,
+  input logic         [WR_PORTS-1:0] wr_final,
+  input logic                        end_valid,
+  input logic                        end_ready,
+  input sbk_tag_t                    end_tag,
+  input logic                        end_overflow,
+  input logic                        end_killed,
+  input logic         [   PHASE_W:0] read_count,
+  input logic                        read_all,
+
+  // results
+  input logic        result_valid,
+  input logic        result_ready,
+  input sbk_result_t result,
+
+  // control state
+  input logic [       CONTEXTS-1:0]            ctx_held,
+  input logic [       CONTEXTS-1:0]            ctx_killed,
+  input logic [       CONTEXTS-1:0][SEQ_W-1:0] ctx_seq,
+  input logic [       CONTEXTS-1:0][      3:0] ctx_log2_w,
+  input logic                                  oldest_found,
+  input logic [      CTX_IDX_W-1:0]            oldest_ctx,
+  input logic [      CTX_IDX_W-1:0]            out_ctx,
+  input logic                                  hdr_fire,
+  input logic [      CTX_IDX_W-1:0]            hdr_ctx,
+  input logic                                  noise_write,
+  input logic                                  fill_active,
+  input logic                                  order_push,
+  input logic [SEQ_W+WIN_IDX_W-1:0]            order_push_entry,
+  input logic                                  order_almost_full,
+  input logic                                  read_valid,
+  input logic                                  plane_fire,
+  input logic                                  emit_phase,
+  input logic                                  emit_end
+);
+
+  logic                                  result_fire;
+  logic         [$clog2(CONTEXTS+1)-1:0] held_sets;
+  sbk_result_t                           last_result;
+  sbk_bin_hdr_t                          last_hdr;
+  logic         [         BIN_END_W-1:0] last_end;
+  logic                                  last_found;
+  logic         [   SEQ_W+CTX_IDX_W-1:0] last_key;
+  logic         [             PHASE_W:0] last_read_count;
+  logic                                  phase_fire;
+  logic         [         CTX_IDX_W-1:0] order_push_ctx;
+  logic         [         WIN_IDX_W-1:0] order_push_index;
+  logic                                  unused_push_seq;
+  logic         [           W_COUNT_W:0] out_window;
+  logic         [   SEQ_W+CTX_IDX_W-1:0] oldest_key;
+
+  assign order_push_ctx   = order_push_entry[WIN_IDX_W+:CTX_IDX_W];
+  assign order_push_index = order_push_entry[WIN_IDX_W-1:0];
+  assign unused_push_seq  = order_push_entry[SEQ_W+WIN_IDX_W-1];
+
+  assign result_fire = result_valid && result_ready;
+  assign phase_fire  = result_fire && (result.kind == RESULT_PHASE);
+  assign oldest_key  = {ctx_seq[oldest_ctx], oldest_ctx};
+  assign held_sets   = SETS_W'($countones(ctx_held));
+
+  // last cycle's values
+  always_ff @(posedge clk) begin
+    last_result     <= result;
+    last_hdr        <= hdr;
+    last_end        <= {end_tag, end_overflow, end_killed};
+    last_found      <= oldest_found;
+    last_key        <= oldest_key;
+    last_read_count <= read_count;
+  end
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  assert_result_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    result_valid && !result_ready |=> result_valid && (result == last_result)
+  )
+  else $error("sbk_comb: result changed while waiting for ready");
+
+  assert_result_known :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !$isunknown(result))
+  else $error("sbk_comb: result holds unknown bits");
+
+  assert_hdr_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) hdr_valid && !hdr_ready |=> hdr_valid && (hdr == last_hdr)
+  )
+  else $error("sbk_comb: bin header changed while waiting for ready");
+
+  assert_end_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    end_valid && !end_ready |=> end_valid && ({end_tag, end_overflow, end_killed} == last_end)
+  )
+  else $error("sbk_comb: bin end changed while waiting for ready");
+
+  // No port takes a transfer in reset
+  assert_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !hdr_ready && !wr_ready && !end_ready)
+  else $error("sbk_comb: ready asserted in reset");
+
+  assert_reset_result :
+  assert property (@(posedge clk) !rst_n |=> !result_valid)
+  else $error("sbk_comb: result valid after reset");
+
+  // ===========================================================================
+  // Plane writes
+  // ===========================================================================
+
+  assert_one_window_write :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ready && (&wr_valid) |-> noise_write)
+  else $error("sbk_comb: two window writes in one cycle outside the noise pass");
+
+  assert_final_has_header :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    wr_ready && |(wr_valid & wr_final) && !noise_write |-> fill_active
+  )
+  else $error("sbk_comb: final-plane write before its bin header");
+
+  assert_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> !plane_fire)
+  else $error("sbk_comb: plane read and write in one cycle");
+
+  assert_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) order_almost_full |=> !order_push)
+  else $error("sbk_comb: phase order FIFO written past its margin");
+
+  // ===========================================================================
+  // Interlock
+  // ===========================================================================
+
+  assert_two_sets :
+  assert property (@(posedge clk) disable iff (!rst_n) held_sets <= SETS_W'(HELD_MAX))
+  else $error("sbk_comb: more than two header sets held");
+
+  assert_hdr_ready_sets :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) held_sets >= SETS_W'(HELD_MAX) |-> !hdr_ready
+  )
+  else $error("sbk_comb: header accepted with both sets held");
+
+  // read_count lags the oldest bin by one cycle
+  assert_read_count_monotonic :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    oldest_found && last_found && (oldest_key == last_key) |=> read_count >= last_read_count
+  )
+  else $error("sbk_comb: read_count fell within one bin");
+
+  assert_read_all_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) read_all |-> read_count == '0)
+  else $error("sbk_comb: read_all with phases counted");
+
+  // ===========================================================================
+  // Result order
+  // ===========================================================================
+
+  // A result is chosen a cycle before it shows on the port, so the checks
+  // follow the context that was current at that choice.
+  int                                ready_index   [CONTEXTS] [$];
+  logic [  PHASE_W-1:0]              window_start  [CONTEXTS];
+  logic [ CONTEXTS-1:0][W_COUNT_W:0] phases_chosen;
+  logic [CTX_IDX_W-1:0]              shown_ctx;
+  logic                              order_known;
+  logic [  PHASE_W-1:0]              order_phase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) ready_index[c].delete();
+      phases_chosen <= '0;
+      shown_ctx     <= '0;
+    end else begin
+      if (emit_phase || emit_end) shown_ctx <= out_ctx;
+      if (emit_phase) phases_chosen[out_ctx] <= phases_chosen[out_ctx] + 1'b1;
+      if (hdr_fire) begin
+        ready_index[hdr_ctx].delete();
+        window_start[hdr_ctx]  <= hdr.w0;
+        phases_chosen[hdr_ctx] <= '0;
+      end
+      if (order_push) begin
+        ready_index[order_push_ctx].push_back(int'(order_push_index));
+      end
+      if (phase_fire && (ready_index[shown_ctx].size() != 0)) begin
+        void'(ready_index[shown_ctx].pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    order_known = (ready_index[shown_ctx].size() != 0);
+    order_phase = '0;
+    if (order_known) begin
+      order_phase = window_start[shown_ctx] + PHASE_W'(ready_index[shown_ctx][0]);
+    end
+  end
+
+  assert_phase_order :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    phase_fire |-> order_known && (result.phase == order_phase)
+  )
+  else $error("sbk_comb: phase result out of the order in which phases became ready");
+
+  // ===========================================================================
+  // W phase results, then one bin end
+  // ===========================================================================
+
+  assign out_window = (W_COUNT_W + 1)'(window_size(ctx_log2_w[out_ctx]));
+
+  assert_phase_count :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) emit_phase |-> phases_chosen[out_ctx] < out_window
+  )
+  else $error("sbk_comb: more than W phase results in one bin");
+
+  assert_bin_end_count :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) emit_end |-> phases_chosen[out_ctx] == out_window
+  )
+  else $error("sbk_comb: bin end before W phase results");
+
+  assert_no_killed_result :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) emit_phase || emit_end |-> !ctx_killed[out_ctx]
+  )
+  else $error("sbk_comb: result chosen for a killed bin");
+
+  cover_bin_end :
+  cover property (@(posedge clk) disable iff (!rst_n) result_fire && result.kind == RESULT_BIN_END);
+
+  cover_noise :
+  cover property (@(posedge clk) disable iff (!rst_n) result_fire && result.kind == RESULT_NOISE);
+
+  cover_two_open :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(ctx_held) == HELD_MAX);
+
+endmodule
+
+// =============================================================================
+// Bind into every combiner
+// =============================================================================
+
+// verilog_format: off
+bind sbk_comb sbk_comb_checker u_comb_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .hdr_valid         (planes.hdr_valid),
+  .hdr_ready         (planes.hdr_ready),
+  .hdr               (planes.hdr),
+  .wr_ready          (planes.wr_ready),
+  .wr_valid          (planes.wr_valid),
+  .wr_final          (planes.wr_final),
+  .end_valid         (planes.end_valid),
+  .end_ready         (planes.end_ready),
+  .end_tag           (planes.end_tag),
+  .end_overflow      (planes.end_overflow),
+  .end_killed        (planes.end_killed),
+  .read_count        (planes.read_count),
+  .read_all          (planes.read_all),
+  .result_valid      (results.valid),
+  .result_ready      (results.ready),
+  .result            (results.result),
+  .ctx_held          (u_control.ctx_held),
+  .ctx_killed        (u_control.ctx_killed),
+  .ctx_seq           (u_control.ctx_seq),
+  .ctx_log2_w        (u_control.ctx_log2_w),
+  .oldest_found      (u_control.oldest_found),
+  .oldest_ctx        (u_control.oldest_ctx),
+  .out_ctx           (u_control.out_ctx),
+  .hdr_fire          (u_control.hdr_fire),
+  .hdr_ctx           (u_control.hdr_ctx),
+  .noise_write       (u_control.noise_write),
+  .fill_active       (u_control.fill_active),
+  .order_push        (u_control.order_push),
+  .order_push_entry  (u_control.order_push_entry),
+  .order_almost_full (u_control.order_almost_full),
+  .read_valid        (u_control.read_valid),
+  .plane_fire        (u_control.plane_fire),
+  .emit_phase        (u_control.emit_phase),
+  .emit_end          (u_control.emit_end)
+);
+// verilog_format: on

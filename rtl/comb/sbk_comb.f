@@ -1,0 +1,12 @@
+rtl/comb/sbk_comb_pkg.sv
+rtl/comb/sbk_comb_setup.sv
+rtl/comb/sbk_comb_control.sv
+rtl/comb/sbk_comb_order.sv
+rtl/comb/sbk_comb_planes.sv
+rtl/comb/sbk_comb_operands.sv
+rtl/comb/sbk_comb_stage1.sv
+rtl/comb/sbk_comb_square.sv
+rtl/comb/sbk_comb_float.sv
+rtl/comb/sbk_comb_stage2.sv
+rtl/comb/sbk_comb_noise.sv
+rtl/comb/sbk_comb.sv

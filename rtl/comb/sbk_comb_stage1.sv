@@ -1,0 +1,275 @@
+// =============================================================================
+// sbk_comb_stage1.sv : accumulation lanes, one alignment per lane
+// =============================================================================
+
+module sbk_comb_stage1
+  import sbk_pkg::*;
+  import sbk_comb_pkg::*;
+#(
+  localparam int LANE_IDX_W = $clog2(ACC_LANES),
+  localparam int SQ_IDX_W = $clog2(SQ_LANES),
+  localparam logic [LANE_IDX_W:0] SQ_ROUND_UP = (LANE_IDX_W + 1)'(SQ_LANES - 1)
+) (
+  input logic                         clk,
+  input logic                         rst_n,
+  input sbk_comb_bin_t [CONTEXTS-1:0] bin_setup,
+
+  // operand register file
+  input  logic                         op_valid,
+  input  sbk_comb_token_t              op_token,
+  input  sbk_cplx_t       [PLANES-1:0] op_operands,
+  output logic                         op_pop,
+
+  // bank to stage 2
+  output logic                            bank_valid,
+  output sbk_comb_lane_t  [ACC_LANES-1:0] bank_lanes,
+  output sbk_comb_sum_t                   bank_sum,
+  output sbk_comb_token_t                 bank_token,
+  output logic                            bank_dual,
+  output logic            [  ROUND_W-1:0] bank_round,
+  output logic                            bank_phase_first,
+  output logic                            bank_phase_last,
+  output logic            [   PICK_W-1:0] bank_picks,
+  input  logic                            bank_taken,
+  input  logic                            bank_release_soon
+);
+
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+
+  logic                      op_dual;
+  logic      [      K_W-1:0] op_k;
+  logic      [SEC_LEN_W-1:0] op_np;
+  logic      [  ROUND_W-1:0] op_last_round;
+  code_vec_t                 op_pilot_code;
+  code_vec_t                 op_data_code;
+  code_vec_t                 op_data_start;
+  code_vec_t                 op_flip;
+  logic      [      T_W-1:0] block;
+  logic      [  ROUND_W-1:0] round;
+  logic                      block_last;
+  logic                      round_last;
+  logic                      write_now;
+  logic                      bank_can_take;
+  logic                      issue;
+  code_vec_t                 pilot_rot;
+  code_vec_t                 data_rot;
+  code_vec_t                 start_rot;
+  code_vec_t                 pilot_now;
+  code_vec_t                 data_now;
+  code_vec_t                 start_now;
+  logic      [  SEC_LEN_W:0] lanes_left;
+  logic      [ LANE_IDX_W:0] lanes_used;
+  logic      [      T_W-1:0] pilot_block;
+  logic      [   PICK_W-1:0] round_picks;
+
+  // Planes past the last read as zero
+  function automatic sbk_cplx_t plane_select(input sbk_cplx_t [PLANES-1:0] operands,
+                                             input logic [PLANE_IDX_W-1:0] plane);
+    sbk_cplx_t selected;
+    selected = '0;
+    for (int p = 0; p < PLANES; p++) begin
+      if (plane == PLANE_IDX_W'(p)) selected = operands[p];
+    end
+    return selected;
+  endfunction
+
+  assign op_dual       = bin_setup[op_token.ctx].dual;
+  assign op_k          = bin_setup[op_token.ctx].k;
+  assign op_np         = bin_setup[op_token.ctx].np;
+  assign op_last_round = bin_setup[op_token.ctx].last_round;
+  assign op_pilot_code = bin_setup[op_token.ctx].pilot_code;
+  assign op_data_code  = bin_setup[op_token.ctx].data_code;
+  assign op_data_start = bin_setup[op_token.ctx].data_start;
+  assign op_flip       = bin_setup[op_token.ctx].flip;
+
+  assign block_last    = (block == op_k - 1'b1);
+  assign round_last    = (round == op_last_round);
+  assign bank_can_take = !write_now && (!bank_valid || bank_release_soon);
+  assign issue         = op_valid && (!block_last || bank_can_take);
+  assign op_pop        = issue && block_last && round_last;
+
+  // Rounds start from the unrotated codes, so no reload cycle is needed.
+  assign pilot_now = (block == '0) ? op_pilot_code : pilot_rot;
+  assign data_now  = (block == '0) ? op_data_code : data_rot;
+  assign start_now = (block == '0) ? op_data_start : start_rot;
+
+  assign pilot_block = op_dual ? T_W'(HALF_PLANES) + block : block;
+  assign lanes_left  = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
+
+  // lanes and picks of this round
+  assign round_picks = op_dual ? PICK_W'((lanes_used + 1'b1) >> 1)
+                               : PICK_W'((lanes_used + SQ_ROUND_UP) >> SQ_IDX_W);
+  assign lanes_used  = (lanes_left > (SEC_LEN_W + 1)'(ACC_LANES)) ? (LANE_IDX_W + 1)'(ACC_LANES)
+                                                                  : (LANE_IDX_W + 1)'(lanes_left);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block <= '0;
+      round <= '0;
+    end else if (issue) begin
+      if (block_last) begin
+        block <= '0;
+        round <= round_last ? '0 : round + 1'b1;
+      end else begin
+        block <= block + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      pilot_rot <= rotate_code(pilot_now, op_np);
+      data_rot  <= rotate_code(data_now, op_np);
+      start_rot <= rotate_code(start_now, op_np);
+    end
+  end
+
+  // ===========================================================================
+  // Broadcast registers
+  // ===========================================================================
+
+  logic                            lane_go;
+  logic                            lane_first;
+  logic                            lane_last;
+  logic                            lane_round_first;
+  sbk_cplx_t                       pilot_op;
+  sbk_cplx_t                       data_op;
+  logic            [ACC_LANES-1:0] mask_valid;
+  logic            [ACC_LANES-1:0] mask_minority;
+  logic            [ACC_LANES-1:0] mask_negate;
+  logic            [ACC_LANES-1:0] mask_start;
+  logic            [ACC_LANES-1:0] mask_flip;
+  sbk_comb_token_t                 lane_token;
+  logic                            lane_dual;
+  logic            [  ROUND_W-1:0] lane_round;
+  logic                            lane_phase_last;
+  logic            [   PICK_W-1:0] lane_picks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lane_go <= 1'b0;
+    else lane_go <= issue;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      lane_first       <= (block == '0);
+      lane_last        <= block_last;
+      lane_round_first <= (round == '0);
+      lane_phase_last  <= round_last;
+      lane_round       <= round;
+      lane_token       <= op_token;
+      lane_dual        <= op_dual;
+      pilot_op         <= plane_select(op_operands, pilot_block);
+      data_op          <= plane_select(op_operands, block);
+      lane_picks       <= round_picks;
+      for (int l = 0; l < ACC_LANES; l++) begin
+        mask_valid[l]    <= (ACC_LANES * int'(round) + l) < int'(op_np);
+        mask_minority[l] <= pilot_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l];
+        mask_negate[l]   <= data_now[ACC_LANES*round+l];
+        mask_start[l]    <= start_now[ACC_LANES*round+l];
+        mask_flip[l]     <= op_flip[ACC_LANES*round+l];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+
+  sbk_comb_sum_t pilot_wide;
+  sbk_comb_sum_t data_wide;
+  sbk_comb_sum_t sum_acc;
+  sbk_comb_sum_t sum_next;
+
+  assign pilot_wide.re = ACC_W'(pilot_op.re);
+  assign pilot_wide.im = ACC_W'(pilot_op.im);
+  assign data_wide.re  = ACC_W'(data_op.re);
+  assign data_wide.im  = ACC_W'(data_op.im);
+
+  // all K pilot operands, first round only
+  always_comb begin
+    sum_next = sum_acc;
+    if (lane_round_first) begin
+      sum_next.re = (lane_first ? '0 : sum_acc.re) + pilot_wide.re;
+      sum_next.im = (lane_first ? '0 : sum_acc.im) + pilot_wide.im;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_go) sum_acc <= sum_next;
+  end
+
+  sbk_comb_lane_t [ACC_LANES-1:0] lane_next;
+
+  for (genvar l = 0; l < ACC_LANES; l++) begin : g_lane
+    sbk_comb_sum_t minority_acc;
+    sbk_comb_sum_t first_acc;
+    sbk_comb_sum_t second_acc;
+    logic          wrapped;
+    logic          wrapped_now;
+    sbk_comb_sum_t data_base;
+    sbk_comb_sum_t data_sum;
+
+    assign wrapped_now = !lane_first && (wrapped || mask_start[l]);
+    assign data_base   = lane_first ? '0 : (wrapped_now ? second_acc : first_acc);
+
+    always_comb begin
+      if (mask_negate[l]) begin
+        data_sum.re = data_base.re - data_wide.re;
+        data_sum.im = data_base.im - data_wide.im;
+      end else begin
+        data_sum.re = data_base.re + data_wide.re;
+        data_sum.im = data_base.im + data_wide.im;
+      end
+    end
+
+    always_comb begin
+      lane_next[l].valid = mask_valid[l];
+      lane_next[l].flip = mask_flip[l];
+      lane_next[l].crossing = wrapped_now;
+      lane_next[l].minority.re = (lane_first ? '0 : minority_acc.re)
+                               + (mask_minority[l] ? pilot_wide.re : '0);
+      lane_next[l].minority.im = (lane_first ? '0 : minority_acc.im)
+                               + (mask_minority[l] ? pilot_wide.im : '0);
+      lane_next[l].first = wrapped_now ? (lane_first ? '0 : first_acc) : data_sum;
+      lane_next[l].second = wrapped_now ? data_sum : (lane_first ? '0 : second_acc);
+    end
+
+    always_ff @(posedge clk) begin
+      if (lane_go) begin
+        minority_acc <= lane_next[l].minority;
+        first_acc    <= lane_next[l].first;
+        second_acc   <= lane_next[l].second;
+        wrapped      <= wrapped_now;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bank
+  // ===========================================================================
+
+  assign write_now = lane_go && lane_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) bank_valid <= 1'b0;
+    else if (write_now) bank_valid <= 1'b1;
+    else if (bank_taken) bank_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_now) begin
+      bank_lanes       <= lane_next;
+      bank_sum         <= sum_next;
+      bank_token       <= lane_token;
+      bank_dual        <= lane_dual;
+      bank_round       <= lane_round;
+      bank_phase_first <= lane_round_first;
+      bank_phase_last  <= lane_phase_last;
+      bank_picks       <= lane_picks;
+    end
+  end
+
+endmodule
