@@ -137,8 +137,19 @@ module sbk_fft_checker
   )
   else $error("sbk_fft: output last flag off beat %0d", BEATS - 1);
 
+  // A source cut short by a kill raises the killed flag inside the frame.
+  function automatic sbk_frame_hdr_t steady_fields(input sbk_frame_hdr_t hdr);
+    sbk_frame_hdr_t fields;
+    fields        = hdr;
+    fields.killed = 1'b0;
+    return fields;
+  endfunction
+
   assert_in_hdr_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) in_fire && !in_first |-> in_hdr == in_hdr_q)
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    in_fire && !in_first |-> steady_fields(in_hdr) == steady_fields(in_hdr_q)
+  )
   else $error("sbk_fft: input header changed inside a frame");
 
   assert_out_hdr_steady :

@@ -9,7 +9,9 @@ module sbk_xmul_checker
   input logic rst_n,
 
   // slot commands and block commands
+  input logic           slot_valid,
   input logic           slot_ready,
+  input sbk_tag_t       slot_tag,
   input logic           block_valid,
   input logic           block_ready,
   input sbk_block_cmd_t block_cmd,
@@ -307,6 +309,11 @@ module sbk_xmul_checker
         ended.push_front(end_tag);
         if (ended.size() > 4) void'(ended.pop_back());
       end
+
+      // A discarded slot runs again under the same tag.
+      if (slot_valid && slot_ready) begin
+        for (int e = ended.size() - 1; e >= 0; e--) if (ended[e] == slot_tag) ended.delete(e);
+      end
     end
   end
 
@@ -361,3 +368,52 @@ module sbk_xmul_checker
   else $error("sbk_xmul: feed FIFO overflow");
 
 endmodule
+
+// =============================================================================
+// Binding
+// =============================================================================
+
+bind sbk_xmul sbk_xmul_checker u_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .slot_valid        (slots.valid),
+  .slot_ready        (slots.ready),
+  .slot_tag          (slots.cmd.tag),
+  .block_valid       (blocks.valid),
+  .block_ready       (blocks.ready),
+  .block_cmd         (blocks.cmd),
+  .wipe_ready        (wipe_frames.ready),
+  .fft_in_valid      (fft_in.valid),
+  .fft_in_ready      (fft_in.ready),
+  .fft_in_data       (fft_in.data),
+  .fft_in_hdr        (fft_in.hdr),
+  .fft_in_first      (fft_in.first),
+  .fft_in_last       (fft_in.last),
+  .fft_out_ready     (fft_out.ready),
+  .hdr_valid         (planes.hdr_valid),
+  .hdr_ready         (planes.hdr_ready),
+  .hdr               (planes.hdr),
+  .wr_ready          (planes.wr_ready),
+  .wr_valid          (planes.wr_valid),
+  .wr_plane          (planes.wr_plane),
+  .wr_index          (planes.wr_index),
+  .wr_data           (planes.wr_data),
+  .wr_final          (planes.wr_final),
+  .end_valid         (planes.end_valid),
+  .end_ready         (planes.end_ready),
+  .end_tag           (planes.end_tag),
+  .end_overflow      (planes.end_overflow),
+  .end_killed        (planes.end_killed),
+  .read_count        (planes.read_count),
+  .read_all          (planes.read_all),
+  .code_ready        (code.ready),
+  .kill_valid        (kill.valid),
+  .kill_tag          (kill.tag),
+  .kill_whole_job    (kill.whole_job),
+  .write_tag         (u_window.frame.tag),
+  .write_frame_final (u_window.frame.final_frame),
+  .write_frame_done  (u_window.frame_pop),
+  .queue_push        (queue_push),
+  .queue_full        (queue_full),
+  .feed_occupancy    (u_feed.occupancy)
+);

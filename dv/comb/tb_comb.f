@@ -5,4 +5,5 @@ rtl/if/sbk_kill_if.sv
 rtl/common/sbk_ram_sp.sv
 rtl/common/sbk_ram_tp.sv
 -f rtl/comb/sbk_comb.f
+dv/checkers/sbk_comb_checker.sv
 dv/comb/tb_comb.sv

@@ -30,9 +30,3 @@ $(eval $(call sim_test,comb_all_full_s19,dv/comb/tb_comb.f,tb_comb,19,sbk_comb,$
 $(eval $(call sim_test,comb_all_layout_s10,dv/comb/tb_comb.f,tb_comb,10,sbk_comb,$(COMB_MODEL),SBK_LAYOUT_SIZE,))
 $(eval $(call sim_test,comb_all_layout_s17,dv/comb/tb_comb.f,tb_comb,17,sbk_comb,$(COMB_MODEL),SBK_LAYOUT_SIZE,))
 
-# Dual bins with N_d = 20 and N_p = 100 give wrong phase results. At K = 1 a
-# result carries the phase of the next one in output order (seeds 6 and 10),
-# at K = 3 equal sums do not keep the lowest hypothesis index (seed 17), and
-# at K = 7 one phase reports a smaller statistic than its best hypothesis
-# (seed 19).
-KNOWN_FAILING    += comb_all_full_s6 comb_all_full_s19 comb_all_layout_s10 comb_all_layout_s17
