@@ -166,7 +166,8 @@ bin, counted in FFT output order on any plane, waits until the combiner has
 read ``i + 1`` phases of the previous bin, or ``read_all`` is high.
 ``read_count`` counts the phases read of the oldest open bin one at a time,
 and returns to 0 in the cycle after that bin closes, when the next open bin
-becomes the oldest. Between
+becomes the oldest. A bin opens when the combiner takes its header, and
+``read_all`` falls in the next cycle. The noise pass never opens a bin. Between
 two jobs the sequencer waits for ``read_all``. After the last write of a
 bin the sequencer sends the bin end with the OR of the bin's overflow
 flags, forced to 0 when the bin ran with the safe schedule.

@@ -170,6 +170,14 @@ module sbk_comb_checker
   )
   else $error("sbk_comb: read_count fell within one bin");
 
+  // the sequencer lists an opened bin in the cycle after the header
+  assert_read_all_opened :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    hdr_fire && !hdr.tag.noise |=> !read_all || ctx_killed[$past(hdr_ctx)]
+  )
+  else $error("sbk_comb: read_all high after a header opened a bin");
+
   assert_read_all_idle :
   assert property (@(posedge clk) disable iff (!rst_n) read_all |-> read_count == '0)
   else $error("sbk_comb: read_all with phases counted");

@@ -484,10 +484,17 @@ module sbk_comb_control
   // Both outputs are registered and trail the reads by a cycle, which only
   // holds the sequencer longer. When the oldest open bin closes, read_count
   // falls to the count of the next open bin, or read_all rises.
+  //
+  // A header that opens a bin drops read_all in the next cycle, together
+  // with the sequencer's own record of the bin. Trailing ctx_open there would
+  // show the new bin as read and let the next bin's writes overtake its reads.
 
   logic                 oldest_found;
   logic [CTX_IDX_W-1:0] oldest_ctx;
   logic [CTX_IDX_W-1:0] probe_ctx;
+  logic                 hdr_opens;
+
+  assign hdr_opens = hdr_fire && !hdr_kill_hit && !hdr.tag.noise;
 
   always_comb begin
     oldest_found = 1'b0;
@@ -507,7 +514,7 @@ module sbk_comb_control
       read_all   <= 1'b0;
     end else begin
       read_count <= oldest_found ? (PHASE_W + 1)'(ctx_reads[oldest_ctx]) : '0;
-      read_all   <= !oldest_found;
+      read_all   <= !oldest_found && !hdr_opens;
     end
   end
 
