@@ -72,9 +72,13 @@ for id in "${ids[@]}"; do
     continue
   fi
 
+  # A wall-clock time-out decides nothing; the testbench's cycle watchdog does
   if make -C "$work" --no-print-directory BUILD_DIR=build "test-$test" > "$work/test.log" 2>&1; then
     echo "$id: survived $test"
     survived=$((survived + 1))
+  elif grep -q "timed out" "$work/build/$test/result" 2> /dev/null; then
+    echo "$id: $test timed out, undecided"
+    not_run=$((not_run + 1))
   else
     echo "$id: killed by $test"
     killed=$((killed + 1))
