@@ -132,6 +132,36 @@ elab_cmd = $(SYN) lint \
   -f $(1)
 
 # =============================================================================
+# Synthesis (gatesyn)
+# =============================================================================
+
+SYN_SCRIPT       := tools/synth.tcl
+SYN_REPORT       := tools/synth_report.py
+SYN_THREADS      ?= $(NPROC)
+
+# The script writes the netlist and the raw reports into OUT, and the run's
+# messages go to OUT/synth.log, where the report step finds the estimate.
+# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES)
+synth_cmd = $(SYN) $(SYN_SCRIPT) \
+  top=$(1) \
+  files=$(2) \
+  sdc=$(3) \
+  out=$(4) \
+  "units=$(5)" \
+  "resets=$(6)" \
+  crossing=$(if $(7),1,0) \
+  "libs=$(8)" \
+  "defines=$(9)" \
+  threads=$(SYN_THREADS) \
+  > $(4)/synth.log 2>&1
+
+# $(call synth_report_cmd,OUT,BUILD,UNITS,CROSSING)
+synth_report_cmd = python3 $(SYN_REPORT) $(1) \
+  --build $(2) \
+  --units $(3) \
+  $(if $(4),--crossing)
+
+# =============================================================================
 # Other flow tools, versions only
 # =============================================================================
 

@@ -1,0 +1,118 @@
+# =============================================================================
+# synth.tcl : gatesyn synthesis and reports of one build
+# =============================================================================
+
+# =============================================================================
+# Arguments
+# =============================================================================
+
+array set arg {units {} resets {} defines {} threads 1 crossing 0}
+foreach word $argv {
+  set split [string first = $word]
+  if {$split < 1} {
+    error "synth.tcl: argument '$word' is not name=value"
+  }
+  set arg([string range $word 0 [expr {$split - 1}]]) [string range $word [expr {$split + 1}] end]
+}
+foreach name {top files sdc out libs} {
+  if {![info exists arg($name)] || $arg($name) eq ""} {
+    error "synth.tcl: argument $name is missing"
+  }
+}
+
+set instances {}
+set modules   {}
+foreach unit $arg(units) {
+  lassign [split $unit :] instance module
+  lappend instances $instance
+  lappend modules   $module
+}
+
+file mkdir $arg(out)
+
+# =============================================================================
+# Libraries
+# =============================================================================
+
+# The first library sets the time unit. The ASAP7 cells are in ps and the
+# fakeram macros in ns, so the cell libraries must come first.
+read_liberty $arg(libs)
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_thread_count $arg(threads)
+
+# =============================================================================
+# Sources
+# =============================================================================
+
+proc read_file_list {list_file} {
+  set root   [file dirname [file dirname [file normalize $list_file]]]
+  set files  {}
+  set handle [open $list_file]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    }
+    if {[string match "-*" $line] || [string match "+*" $line]} {
+      error "synth.tcl: option '$line' in $list_file is not handled"
+    }
+    lappend files [file join $root $line]
+  }
+  close $handle
+  return $files
+}
+
+set rtl_options [list -top $arg(top)]
+foreach define $arg(defines) {
+  lappend rtl_options -define $define
+}
+read_rtl {*}$rtl_options {*}[read_file_list $arg(files)]
+
+# Units stay apart so that cells and area are reported by instance
+if {[llength $modules] > 0} {
+  set_keep_hierarchy {*}$modules
+}
+if {[llength $arg(resets)] > 0} {
+  set_reset_inputs {*}$arg(resets)
+}
+
+link_design
+read_sdc $arg(sdc)
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+# Buffer trees go into the netlist wherever a signal reaches eight or more
+# data pins, so that the netlist's own timing is not swamped by unbuffered
+# loads. Without this the worst paths were all plain fan-out.
+set_layout_estimate -figures {pin_trees 8 hand_over 0}
+
+synthesize -effort medium
+
+write_netlist $arg(out)/netlist.v
+
+# =============================================================================
+# Reports
+# =============================================================================
+
+set out $arg(out)
+
+report_results                                  > $out/results.rpt
+report_cell_usage                               > $out/cells.rpt
+report_memories                                 > $out/memories.rpt
+report_estimate -path_count 4                   > $out/estimate.rpt
+report_check_types                              > $out/design_rules.rpt
+report_checks -path_count 20 -digits 1          > $out/paths.rpt
+report_checks -path_count 1000 -format end      > $out/endpoints.rpt
+
+foreach instance $instances {
+  report_checks -path_count 5 -digits 1 -to [get_cells $instance/*] > $out/paths_$instance.rpt
+}
+
+if {$arg(crossing)} {
+  report_checks -path_count 5 -digits 1 \
+    -from [get_clocks fe_clk] -to [get_clocks core_clk] > $out/crossings.rpt
+  report_checks -path_count 5 -digits 1 \
+    -from [get_clocks core_clk] -to [get_clocks fe_clk] >> $out/crossings.rpt
+}

@@ -1,0 +1,261 @@
+#!/usr/bin/env python3
+# =============================================================================
+# synth_report.py : summary of one gatesyn run, strict parse
+# =============================================================================
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+class ReportError(Exception):
+    pass
+
+
+# =============================================================================
+# Readers
+# =============================================================================
+
+def read_text(folder, name):
+    path = folder / name
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    text = path.read_text()
+    if not text.strip():
+        raise ReportError(f"{path}: empty")
+    return text
+
+
+def parse_results(text):
+    patterns = {
+        "cells":      r"^cells\s+(\d+)\s*$",
+        "registers":  r"^registers\s+(\d+)\s*$",
+        "area":       r"^area\s+([-\d.]+)\s*$",
+        "wns":        r"^worst slack\s+([-\d.]+|none)\s*$",
+        "tns":        r"^total negative slack\s+([-\d.]+)\s*$",
+    }
+    results = {}
+    for key, pattern in patterns.items():
+        match = re.search(pattern, text, re.M)
+        if not match:
+            raise ReportError(f"results: no '{key}' line")
+        value = match.group(1)
+        if key == "wns" and value == "none":
+            raise ReportError("results: no timed path")
+        results[key] = int(value) if key in ("cells", "registers") else float(value)
+    results["wns"] = min(results["wns"], 0.0)
+    return results
+
+
+def parse_estimate(log):
+    match = re.search(r"\[FLOW-040\].*?the clock of (\d+) ps is "
+                      r"(met with (\d+) ps to spare|missed by (\d+) ps)", log)
+    if not match:
+        raise ReportError("log: no layout estimate (FLOW-040) of the clock")
+    if match.group(3) is not None:
+        return float(match.group(3))
+    return -float(match.group(4))
+
+
+def parse_cells(text):
+    """Cell count, area and macros of every module section."""
+    modules = {}
+    for block in re.split(r"^=== ", text, flags=re.M)[1:]:
+        name, _, body = block.partition(" ===")
+        total = re.search(r"^\s*(\d+)\s+([\d.]+)\s+cells\s*$", body, re.M)
+        if not total:
+            raise ReportError(f"cells: no total for module {name}")
+        macros = {}
+        for count, area, cell in re.findall(
+                r"^\s*(\d+)\s+([\d.]+)\s+(fake\w+)\s*$", body, re.M):
+            macros[cell] = {"count": int(count), "area": float(area)}
+        area = float(total.group(2))
+        modules[name] = {
+            "cells": int(total.group(1)),
+            "area": area,
+            "logic_area": area - sum(macro["area"] for macro in macros.values()),
+            "macros": macros,
+        }
+    if "design hierarchy" not in modules:
+        raise ReportError("cells: no design hierarchy section")
+    return modules
+
+
+def parse_paths(text):
+    """Endpoint, start point, slack and logic depth of each full path."""
+    paths = []
+    for block in re.split(r"^(?=Endpoint )", text, flags=re.M):
+        if not block.startswith("Endpoint "):
+            continue
+        head = re.match(r"Endpoint (\S+), slack ([-\d.]+)", block)
+        start = re.search(r"^Startpoint (\S+), (rising|falling) edge of (\S+)", block, re.M)
+        if not head or not start:
+            raise ReportError(f"paths: unparsed path '{block.splitlines()[0]}'")
+        instances = []
+        for pin in re.findall(r"^\s*[-\d.]+\s+[-\d.]+\s+[v^]?\s*\d+\s+[-\d.]+\s+[-\d.]+\s+(\S+) -> ",
+                              block, re.M):
+            instance = pin.rsplit("/", 1)[0]
+            if not instances or instances[-1] != instance:
+                instances.append(instance)
+        if not instances:
+            raise ReportError(f"paths: no cells on the path to {head.group(1)}")
+        start_point = start.group(1)
+        if start_point.endswith(("/CLK", "/CK")):
+            start_point = start_point.rsplit("/", 1)[0]
+        paths.append({
+            "end": head.group(1),
+            "slack": float(head.group(2)),
+            "start": start_point,
+            "clock": start.group(3),
+            "depth": len(instances) - 1,
+        })
+    return paths
+
+
+def parse_estimate_paths(text):
+    """Register and port paths of the layout estimate, with cell depth."""
+    paths = []
+    for block in re.split(r"^(?=Path from )", text, flags=re.M):
+        if not block.startswith("Path from "):
+            continue
+        head = re.match(r"Path from (\S+) to (\S+): .*slack ([-\d.]+)", block)
+        if not head:
+            raise ReportError(f"estimate: unparsed path '{block.splitlines()[0]}'")
+        body = block.split("\n\n", 1)[0]
+        rows = re.findall(r"^\s+[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+", body, re.M)
+        start = head.group(1)
+        if start.endswith(("/QN", "/Q")):
+            start = start.rsplit("/", 1)[0]
+        paths.append({
+            "start": start,
+            "end": head.group(2),
+            "slack": float(head.group(3)),
+            "depth": max(len(rows) - 1, 0),
+        })
+    if not paths:
+        raise ReportError("estimate: no path")
+    return paths
+
+
+# =============================================================================
+# Summary
+# =============================================================================
+
+def summarize(folder, build, units, crossing):
+    log = read_text(folder, "synth.log")
+    if not (folder / "netlist.v").is_file():
+        raise ReportError(f"{folder / 'netlist.v'}: missing")
+    refused = re.findall(r"^.*\[SDC-\d+\].*$", log, re.M)
+    if refused:
+        raise ReportError(f"log: constraint not applied: {refused[0].strip()}")
+    summary = {"build": build, "folder": str(folder)}
+    summary["results"] = parse_results(read_text(folder, "results.rpt"))
+    summary["results"]["estimate_slack"] = parse_estimate(log)
+    summary["estimate_paths"] = parse_estimate_paths(read_text(folder, "estimate.rpt"))
+
+    modules = parse_cells(read_text(folder, "cells.rpt"))
+    summary["units"] = []
+    for pair in units:
+        instance, _, module = pair.partition(":")
+        if module not in modules:
+            raise ReportError(f"cells: no section for {instance} ({module})")
+        entry = {"instance": instance, "module": module}
+        entry.update(modules[module])
+        summary["units"].append(entry)
+    summary["macros"] = modules["design hierarchy"]["macros"]
+    if not summary["macros"]:
+        raise ReportError("cells: no macro in the design hierarchy")
+
+    paths = parse_paths(read_text(folder, "paths.rpt"))
+    if not paths:
+        raise ReportError("paths: no path")
+    summary["paths"] = paths[:20]
+
+    summary["unit_paths"] = {}
+    for pair in units:
+        instance = pair.partition(":")[0]
+        unit_paths = parse_paths(read_text(folder, f"paths_{instance}.rpt"))
+        if not unit_paths:
+            raise ReportError(f"paths_{instance}: no path")
+        for path in unit_paths:
+            if not path["end"].startswith(instance + "/"):
+                raise ReportError(f"paths_{instance}: endpoint {path['end']} lies outside the unit")
+        summary["unit_paths"][instance] = unit_paths
+
+    if crossing:
+        crossings = parse_paths(read_text(folder, "crossings.rpt"))
+        if not crossings:
+            raise ReportError("crossings: no path between the clocks")
+        summary["crossings"] = crossings
+    return summary
+
+
+def short(name, width=60):
+    return name if len(name) <= width else "..." + name[-(width - 3):]
+
+
+def print_summary(summary):
+    results = summary["results"]
+    print(f"== {summary['build']} ==")
+    print(f"  cells                {results['cells']}")
+    print(f"  registers            {results['registers']}")
+    print(f"  area (um2)           {results['area']:.1f}")
+    print(f"  WNS netlist (ps)     {results['wns']:.1f}")
+    print(f"  TNS netlist (ps)     {results['tns']:.1f}")
+    print(f"  slack estimate (ps)  {results['estimate_slack']:.1f}")
+    print()
+    print(f"  {'unit':<10} {'module':<16} {'cells':>8} {'area um2':>10} {'logic um2':>10} "
+          f"{'macros':>6} {'worst ps':>9} {'depth':>5}")
+    for unit in summary["units"]:
+        worst = summary["unit_paths"][unit["instance"]][0]
+        macros = sum(macro["count"] for macro in unit["macros"].values())
+        print(f"  {unit['instance']:<10} {unit['module']:<16} {unit['cells']:>8} "
+              f"{unit['area']:>10.1f} {unit['logic_area']:>10.1f} {macros:>6} "
+              f"{worst['slack']:>9.1f} {worst['depth']:>5}")
+    print()
+    print(f"  {'macro':<22} {'count':>6} {'area um2':>12}")
+    for kind, macro in sorted(summary["macros"].items()):
+        print(f"  {kind:<22} {macro['count']:>6} {macro['area']:>12.1f}")
+    print()
+    print(f"  {'estimate':<10} {'slack ps':>9} {'depth':>5}  start -> end")
+    for path in summary["estimate_paths"]:
+        print(f"  {'':<10} {path['slack']:>9.1f} {path['depth']:>5}  "
+              f"{short(path['start'])} -> {short(path['end'])}")
+    print()
+    print(f"  {'#':>2} {'slack ps':>9} {'depth':>5}  start -> end")
+    for rank, path in enumerate(summary["paths"], 1):
+        print(f"  {rank:>2} {path['slack']:>9.1f} {path['depth']:>5}  "
+              f"{short(path['start'])} -> {short(path['end'])}")
+    print()
+    print(f"  {'unit':<10} {'slack ps':>9} {'depth':>5}  start -> end")
+    for instance, paths in summary["unit_paths"].items():
+        for path in paths:
+            print(f"  {instance:<10} {path['slack']:>9.1f} {path['depth']:>5}  "
+                  f"{short(path['start'])} -> {short(path['end'])}")
+    print()
+    for path in summary.get("crossings", []):
+        print(f"  crossing {path['slack']:>9.1f} {path['depth']:>5}  "
+              f"{short(path['start'])} -> {short(path['end'])}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder", type=Path)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--units", nargs="+", required=True, metavar="INSTANCE:MODULE")
+    parser.add_argument("--crossing", action="store_true")
+    args = parser.parse_args()
+    try:
+        summary = summarize(args.folder, args.build, args.units, args.crossing)
+    except ReportError as error:
+        print(f"synthesis report {args.build}: {error}", file=sys.stderr)
+        return 1
+    (args.folder / "summary.json").write_text(json.dumps(summary, indent=2) + "\n")
+    print_summary(summary)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
