@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration and tests of Springbok-ACQ
+# Makefile : lint, elaboration, tests and synthesis of Springbok-ACQ
 # =============================================================================
 
 SHELL            := /bin/bash
@@ -100,6 +100,60 @@ ifneq ($(strip $(TESTS)),)
 	  $(foreach t,$(TESTS),$(BUILD_DIR)/$(t)/result)
 endif
 	@scripts/summarize_tests.sh $(BUILD_DIR) "$(TESTS)" "$(KNOWN_FAILING)"
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+# ASAP7 slow corner from the OpenROAD flow's platform. The cell libraries
+# come before the macro libraries, because the first library read sets the
+# time unit.
+ASAP7_LIB_DIR    ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_CELLS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_MACROS     := fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+                    fakeram7_256x32 fakeram7_128x64 \
+                    fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYNTH_LIBS       := $(addprefix $(ASAP7_LIB_DIR)/,$(ASAP7_SLOW_CELLS)) \
+                    $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_MACROS)))
+
+SYNTH_SDC        := syn/sbk.sdc
+SYNTH_DIR        := $(BUILD_DIR)/synth
+
+# Units by instance and module, kept apart for the area report
+SYNTH_UNITS      := u_wipe:sbk_wipe u_fft:sbk_fft u_xmul:sbk_xmul \
+                    u_comb:sbk_comb u_peak:sbk_peak u_sched:sbk_sched \
+                    u_regs:sbk_regs
+rx.units         := u_ingest:sbk_ingest_rx $(SYNTH_UNITS)
+ax.units         := u_ingest:sbk_ingest_ax $(SYNTH_UNITS)
+rx.resets        := core_rst_n fe_rst_n
+ax.resets        := core_rst_n
+rx.crossing      := yes
+ax.crossing      :=
+
+.PHONY: synth synth-report $(foreach b,$(BUILDS),synth-$(b) synth-report-$(b))
+
+# Both builds at full size, then the report, which fails on any section that
+# is missing or unparsed.
+synth: $(foreach b,$(BUILDS),synth-$(b))
+	@$(MAKE) --no-print-directory synth-report
+
+synth-report: $(foreach b,$(BUILDS),synth-report-$(b))
+
+$(foreach b,$(BUILDS),synth-$(b)): synth-%: FORCE
+	@for lib in $(SYNTH_LIBS); do \
+	  test -f $$lib || { echo "synth $*: library $$lib is missing"; exit 1; }; \
+	done
+	@test -f $($*.files) || { echo "synth $*: file list $($*.files) is missing"; exit 1; }
+	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
+	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(SYNTH_DIR)/$*,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS)) || \
+	  { tail -n 20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
+
+$(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
+	@$(call synth_report_cmd,$(SYNTH_DIR)/$*,$*,$($*.units),$($*.crossing)) | tee $(SYNTH_DIR)/$*/summary.txt
 
 # =============================================================================
 # Housekeeping
