@@ -345,9 +345,11 @@ module sbk_comb_control
                    && end_valid && !end_killed && end_match_out && out_free;
   assign out_retire = emit_end || emit_noise || (out_active && ctx_killed[out_ctx]);
 
-  // Ends of killed work, and ends that no held bin claims, are dropped.
-  assign end_ready = rst_n && (end_killed || emit_end || emit_noise
-                             || (!end_match_out && !end_match_other));
+  // Ends of killed work, and ends that no held bin claims, are dropped. The
+  // ready is qualified by valid, because the end payload is not driven while
+  // valid is low.
+  assign end_ready = rst_n && end_valid && (end_killed || emit_end || emit_noise
+                                          || (!end_match_out && !end_match_other));
 
   assign phase_pop = queue_valid && (queue_stale || emit_phase);
 
