@@ -10,8 +10,10 @@ Springbok-ACQ Design Review
 The architecture was reviewed before design work by reviewers who took no
 part in it and were given only the requirements and the plan. Each finding
 below was shown with a concrete failing case, and the architecture was
-changed before any RTL was written. A finding that has no test yet is marked
-"not yet covered", and its row is updated when the covering test lands.
+changed before any RTL was written. A covering test is named as its
+``make test-NAME`` target. A finding that has no test yet is marked "not yet
+covered" with what is missing, and its row is updated when the covering test
+lands.
 
 1. Severity
 ===========
@@ -48,7 +50,7 @@ and the budgets. Its findings and their fixes are listed below.
        so every bin correlates one channel against the noise code.
      - High
      - The noise pass runs before the replicas are transformed.
-     - Not yet covered
+     - ``top_ax_dual_short``, ``top_rx_dual_short``
    * - DR-2
      - With the minority sum added instead of subtracted, L5 pilot
        alignment 8 at K = 10 yields 6A instead of 10A, with the noise weight
@@ -56,14 +58,17 @@ and the budgets. Its findings and their fixes are listed below.
      - High
      - Y_p is formed as R_sum minus twice the window's minority sum, and the
        reported combination is corrected for its sign.
-     - Not yet covered
+     - ``comb_layout_s1``, ``comb_full_s3``, which plant every alignment
+       of the L5 pilot code, of three random 100-chip pilot codes and of
+       dual L5
    * - DR-3
      - In full code space, block 0 is summed before the exponent of block 19
        is known, and 20 values of \|R\|^2 need 40 bits in a 36-bit plane word.
      - Medium
      - Sums are floats with a running exponent per bin and a specified
        rounding.
-     - Not yet covered
+     - Not yet covered. The full-code-space mode is not built in this
+       release.
    * - DR-4
      - The combiner is still reading bin b when the first inverse frame of
        bin b+1 fixes its plane exponent, so the remaining phases of bin b
@@ -71,14 +76,15 @@ and the budgets. Its findings and their fixes are listed below.
      - Medium
      - Plane exponents and shifts are kept in two per-bin sets, and a set
        is released when the bin's last phase is read.
-     - Not yet covered
+     - ``top_ax_exponent_change``, ``comb_layout_s1``
    * - DR-5
      - Cold start on one channel at 38 dB-Hz with K = 1 over 20 blocks
        detects only 87 to 90 percent of trials against the 95 percent
        target.
      - High
      - Full-code-space K = 1 can sum both channels non-coherently.
-     - Not yet covered
+     - Not yet covered. The full-code-space mode and the acceptance runs
+       are not built.
    * - DR-6
      - The noise pass measures the mean of \|R\|^2, which is twice
        sigma_n^2, so a threshold taken from the lead paper unchanged gives a
@@ -87,7 +93,8 @@ and the budgets. Its findings and their fixes are listed below.
      - High
      - The threshold is T times the mean, and the mean is taken over all
        N_P lags.
-     - Not yet covered
+     - Not yet covered. Every record checks the noise mean and threshold
+       bit for bit, but the false-alarm measurement at K = 6 is not built.
    * - DR-7
      - A job of context B is admitted on slot 1 while an earlier joined
        capture of context A overwrites slot 1, and B's later bins run on
@@ -96,7 +103,7 @@ and the budgets. Its findings and their fixes are listed below.
      - Slots carry a state and an owning context. A descriptor can name only
        a valid slot of its own context, and a capture into a slot that is
        not free is refused.
-     - Not yet covered
+     - ``top_rx_submit_refusals``, ``top_rx_rewrite_while_queued``
    * - DR-8
      - A short core reset leaves the front-end write pointer at 6, so a
        capture that starts right after it stores stale samples, and a
@@ -105,14 +112,16 @@ and the budgets. Its findings and their fixes are listed below.
      - Resets cross by request and acknowledge, both pointers are held at
        zero until both sides acknowledge, resets have a minimum length, and
        captures are refused until the crossing completes.
-     - Not yet covered
+     - ``top_rx_reset_capture``
    * - DR-9
      - A job is aborted after the combiner has read part of its last plane,
        and the next job's sequencer waits for phases that will never be
        read, so the engine hangs.
      - High
      - A kill marks the victim bin as read in both interlocks.
-     - Not yet covered
+     - Kills by a read error or a retry: ``top_ax_axi_error``,
+       ``top_ax_retry_order``, ``comb_layout_s1``. The abort variant is not
+       yet covered, because abort is not built in this release.
    * - DR-10
      - An AXI error on a speculative burst of bin b+1 ends the job before or
        after bin b commits depending on latency. A full ring holds one
@@ -121,14 +130,16 @@ and the budgets. Its findings and their fixes are listed below.
      - Bursts carry their bin, earlier bins commit, the record names the
        failing bin, errors on killed work are ignored, and queue entries
        stay allocated until their record is written.
-     - Not yet covered
+     - AXI error: ``top_ax_axi_error``. Abort with a full ring is not yet
+       covered, because abort and rings are not built in this release.
    * - DR-11
      - A full use-case-1 job takes about 5 M cycles and a cold-start trial
        about 10 M, which cannot run in the per-landing test time.
      - Medium
      - The test target runs short jobs and a short bin-time measurement.
        Full jobs and statistics run in a separate acceptance target.
-     - Not yet covered
+     - Not yet covered. Short jobs run in the test target, but the run
+       times of the test and acceptance targets are not yet reported.
 
 3. Findings on the Revised Plan
 ===============================
@@ -152,7 +163,7 @@ below with their fixes.
      - High
      - A release or code write is refused with PSLVERR while an allocated
        queue entry names the slot or the set.
-     - Not yet covered
+     - ``top_ax_rewrite_while_queued``, ``top_rx_rewrite_while_queued``
    * - R2-2
      - A bin that overflows is run again with the safe schedule, but which
        later bins commit before the retry, and with which replica spectra,
@@ -162,14 +173,14 @@ below with their fixes.
      - Replicas always use the safe schedule, and a discarded bin runs
        again before any later bin of its job commits, so bins commit in
        index order.
-     - Not yet covered
+     - ``top_ax_retry_order``, ``top_ax_exponent_change``
    * - R2-3
      - A result-ring write fails on the AXI port and the failure cannot be
        reported in a record.
      - Medium
      - None yet. Ring writes over AXI are a later release and are not
        built.
-     - Not yet covered
+     - Not yet covered. Result rings are not built.
    * - R2-4
      - Reads outstanding at a core reset return after it and are taken as
        samples of the next job.
@@ -177,4 +188,4 @@ below with their fixes.
      - After a core reset the AXI master issues no read and discards every
        read beat for 4,096 cycles. The system must keep read latency below
        that bound.
-     - Not yet covered
+     - ``top_ax_reset_outstanding``

@@ -68,6 +68,10 @@ class sbk_test_runner;
       "submit_refusals": test_submit_refusals();
       "axi_error":       test_axi_error();
       "bin_interval":    test_bin_interval();
+      "rewrite_while_queued": test_rewrite_while_queued();
+      "retry_order":     test_retry_order();
+      "exponent_change": test_exponent_change();
+      "reset_outstanding": test_reset_outstanding();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -863,5 +867,377 @@ class sbk_test_runner;
     if (worst == 0 || worst > limit)
       `SBK_ERROR(("bin_interval: worst bin interval %0d core cycles against a limit of %0d", worst, limit));
     checks++;
+  endtask
+
+  // ===========================================================================
+  // Code sets and slots named by allocated queue entries
+  // ===========================================================================
+
+  // Every word is refused and the word address stays where it was
+  task automatic rewrite_refused(int set, sbk_code_set code, string when);
+    bit [31:0] select_before;
+    bit [31:0] select_after;
+    bit        error;
+    int        completed;
+
+    env.apb.write_ok(REG_CODE_SEL, 32'(set));
+    env.apb.read_ok(REG_CODE_SEL, select_before);
+    completed = 0;
+    for (int w = 0; w < CODE_SET_WORDS; w++) begin
+      env.apb.write(REG_CODE_DATA, code.word(w), error);
+      if (!error) completed++;
+    end
+    env.apb.read_ok(REG_CODE_SEL, select_after);
+    if (completed != 0)
+      `SBK_ERROR(("%0d CODE_DATA writes to set %0d %s completed without PSLVERR", completed, set, when));
+    if (select_after !== select_before)
+      `SBK_ERROR(("CODE_SEL went from 0x%08h to 0x%08h on refused writes to set %0d %s",
+                  select_before, select_after, set, when));
+    checks++;
+  endtask
+
+  function bit record_waiting(int ctx);
+    foreach (sbk_hub::records[i]) if (sbk_hub::records[i].ctx == 2'(ctx)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Records until the wanted job's, or a single one when none is named
+  task automatic wait_record_of(sbk_job wanted);
+    sbk_job done;
+    do begin
+      env.wait_record(done);
+      if (done == null) $fatal(1, "%s: a record arrived for no pending job", name);
+    end while (wanted != null && done != wanted);
+  endtask
+
+  task automatic test_rewrite_while_queued();
+    sbk_job_cfg      cfg;
+    sbk_job_cfg      later_cfg;
+    sbk_job_cfg      pilot_cfg;
+    sbk_signal       signal;
+    sbk_job          first_job;
+    sbk_job          later_job;
+    sbk_job          pilot_job;
+    sbk_code_set     other;
+    sbk_code_set     spare;
+    longint unsigned first[2];
+    int              ctx;
+    int              pilot_ctx;
+
+    ctx       = $urandom_range(CTX - 1, 0);
+    pilot_ctx = (ctx + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    other = new();
+    other.random_primary();
+    other.random_secondary(10);
+    spare = new();
+    spare.random_primary();
+    spare.random_secondary(20);
+    load_l5();
+    env.load_code_set(SET_SPARE, spare);
+
+    // two dual jobs of one context on sets 0 to 2
+    cfg       = l5_dual_cfg(4, LOG2_W_MIN, 3, -250.0);
+    later_cfg = cfg.copy();
+    later_cfg.bin_count = 8'd2;
+    signal    = l5_signal(cfg, 1, default_cn0());
+
+    // pilot job of another context, whose data field names the spare set
+    pilot_cfg = new();
+    if (!pilot_cfg.randomize() with { bin_count == 2; log2_w == LOG2_W_MIN; })
+      $fatal(1, "job configuration does not randomize");
+    pilot_cfg.mode      = MODE_PILOT;
+    pilot_cfg.channel   = 1'b1;
+    pilot_cfg.k         = 5'd8;
+    pilot_cfg.data_set  = SET_SPARE;
+    pilot_cfg.pilot_set = SET_L5_PILOT;
+    pilot_cfg.noise_set = SET_NOISE;
+    pilot_cfg.plan_bins(-250.0, 62.5);
+
+    if (offload) begin
+      first_job = offload_job("queued_first", ctx, cfg, signal, 1, phase_in_window(cfg, 0), 0);
+      later_job = offload_job("queued_later", ctx, later_cfg, signal, 1, phase_in_window(later_cfg, 0), 0);
+      pilot_job = offload_job("queued_pilot", pilot_ctx, pilot_cfg, signal, 1,
+                              phase_in_window(pilot_cfg, 0), 0);
+    end else begin
+      cfg.start       = 20'($urandom_range(12, 1));
+      later_cfg.start = 20'($urandom_range(12, 1));
+      pilot_cfg.start = 20'($urandom_range(12, 1));
+      env.fe.source = signal;
+      env.wait_linked(100000);
+      env.capture_slot(ctx, 0, 1'b0, first[0]);
+      env.capture_slot(pilot_ctx, 1, 1'b0, first[1]);
+      first_job = receiver_job("queued_first", ctx, cfg, signal, 1, 0, first[0]);
+      later_job = receiver_job("queued_later", ctx, later_cfg, signal, 1, 0, first[0]);
+      pilot_job = receiver_job("queued_pilot", pilot_ctx, pilot_cfg, signal, 1, 1, first[1]);
+    end
+    pilot_job.truth.valid = 1'b0;
+    env.submit_job(first_job);
+    env.submit_job(later_job);
+    env.submit_job(pilot_job);
+
+    // every named set and slot is locked while both contexts have entries
+    rewrite_refused(SET_L5_DATA, other, "named by two queued jobs of one context");
+    rewrite_refused(SET_L5_PILOT, other, "named by jobs of two contexts");
+    rewrite_refused(SET_NOISE, other, "named by jobs of two contexts");
+    env.load_code_set(SET_SPARE, other);
+    if (!offload) begin
+      env.release_slots(ctx, 2'b01, 1'b1);
+      env.release_slots(pilot_ctx, 2'b10, 1'b1);
+      slot_state_is(0, SLOT_VALID, "after a refused release");
+      slot_state_is(1, SLOT_VALID, "after a refused release");
+    end
+    if (record_waiting(ctx))
+      `SBK_ERROR(("%s: the first job ended before the refused writes, so the case was not reached", name));
+    checks++;
+
+    // the later entry still holds the locks after the first record
+    wait_record_of(first_job);
+    rewrite_refused(SET_L5_DATA, other, "named by the later queued job");
+    if (!offload) env.release_slots(ctx, 2'b01, 1'b1);
+    if (record_waiting(ctx))
+      `SBK_ERROR(("%s: the later job ended before the refused writes, so the case was not reached", name));
+    checks++;
+
+    // both records match the model with the original codes, then the locks go
+    while (env.sb.outstanding() != 0) wait_record_of(null);
+    repeat (50) @(posedge env.sys.core_clk);
+    env.load_code_set(SET_L5_DATA, other);
+    if (!offload) begin
+      env.release_slots(ctx, 2'b01, 1'b0);
+      env.release_slots(pilot_ctx, 2'b10, 1'b0);
+      slot_state_is(0, SLOT_FREE, "after its release");
+      slot_state_is(1, SLOT_FREE, "after its release");
+    end
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Bin outcomes of a job on job_bus
+  // ===========================================================================
+
+  function void job_outcomes(sbk_job job, ref sbk_bin_event_t outcomes[$]);
+    outcomes.delete();
+    foreach (sbk_hub::bin_events[i])
+      if (sbk_hub::bin_events[i].tag.ctx == 2'(job.ctx) && sbk_hub::bin_events[i].tag.job == 8'(job.number))
+        outcomes.push_back(sbk_hub::bin_events[i]);
+  endfunction
+
+  // Commits must come in index order, and a bin is discarded at most once and
+  // only before its commit. Discards must fall on the bins that the model
+  // retried, and the record counts each of them.
+  function void check_retry_order(sbk_job job);
+    sbk_bin_event_t outcomes[$];
+    int             next_bin;
+    int             discards[int];
+    int             discard_total;
+
+    job_outcomes(job, outcomes);
+    next_bin      = 0;
+    discard_total = 0;
+    foreach (outcomes[i]) begin
+      int bin;
+      bin = int'(outcomes[i].tag.bin);
+      if (outcomes[i].tag.noise) begin
+        if (!outcomes[i].commit) discard_total++;
+        continue;
+      end
+      $display("[%0t] %s: bin %0d %s at core cycle %0d", $time, name, bin,
+               outcomes[i].commit ? "committed" : "discarded", outcomes[i].cycle);
+      if (outcomes[i].commit) begin
+        if (bin != next_bin)
+          `SBK_ERROR(("%s: bin %0d committed where bin %0d was next", name, bin, next_bin));
+        next_bin = bin + 1;
+      end else begin
+        discard_total++;
+        if (bin < next_bin)
+          `SBK_ERROR(("%s: bin %0d discarded after it had committed", name, bin));
+        if (bin > next_bin)
+          `SBK_ERROR(("%s: bin %0d discarded before bin %0d committed", name, bin, next_bin));
+        if (discards.exists(bin))
+          `SBK_ERROR(("%s: bin %0d discarded twice, a safe run must commit", name, bin));
+        discards[bin] = 1;
+      end
+    end
+    if (next_bin != int'(job.cfg.bin_count))
+      `SBK_ERROR(("%s: %0d bins committed, expected %0d", name, next_bin, job.cfg.bin_count));
+
+    for (int b = 0; b < job.cfg.bin_count; b++)
+      if (discards.exists(b) != (sbk_model_bin_retried(b) != 0))
+        `SBK_ERROR(("%s: bin %0d %s on job_bus, the model %s it", name, b,
+                    discards.exists(b) ? "discarded" : "not discarded",
+                    sbk_model_bin_retried(b) != 0 ? "retried" : "did not retry"));
+    if (discard_total != int'(job.got[0][31:24]))
+      `SBK_ERROR(("%s: %0d discards on job_bus, the record counts %0d retries",
+                  name, discard_total, job.got[0][31:24]));
+    checks++;
+  endfunction
+
+  // Bins 250 Hz apart put the interferer alternately on and between the
+  // 500 Hz lines of a two-period block, so a marginal interferer level
+  // saturates the nominal schedule on every other bin only.
+  function sbk_job interferer_job(string tag, int k, int log2_w, int bin_count, real cw_amplitude);
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    real        cw_hz;
+    real        step_hz;
+    int         truth_bin;
+
+    void'($value$plusargs("SBK_CW_AMPLITUDE=%f", cw_amplitude));
+    if (!$value$plusargs("SBK_CW_HZ=%f", cw_hz)) cw_hz = 3000.0;
+    if (!$value$plusargs("SBK_BIN_STEP=%f", step_hz)) step_hz = 250.0;
+    truth_bin = $urandom_range(bin_count - 1, 0);
+    cfg = l5_dual_cfg(k, log2_w, bin_count, -500.0);
+    cfg.plan_bins(-500.0, step_hz);
+    signal = l5_signal(cfg, truth_bin, default_cn0());
+    signal.cw_amplitude = cw_amplitude;
+    signal.cw_hz        = cw_hz;
+    $display("[%0t] %s: interferer %0.2f at %0.1f Hz, bins from -500 Hz in steps of %0.1f Hz",
+             $time, tag, cw_amplitude, cw_hz, step_hz);
+    job = offload_job(tag, $urandom_range(CTX - 1, 0), cfg, signal, truth_bin,
+                      phase_in_window(cfg, 0), $urandom_range(199, 0));
+    job.expect_retry = 1'b1;
+    return job;
+  endfunction
+
+  // ===========================================================================
+  // Retry of a bin with later bins pending
+  // ===========================================================================
+
+  task automatic test_retry_order();
+    sbk_job job;
+    int     bin_total;
+    bit     inner;
+
+    if (!offload) $fatal(1, "retry_order runs in the offload build");
+    load_l5();
+    bin_total = 5;
+    job       = interferer_job("retry_order", 4, LOG2_W_MIN, bin_total, 2.5);
+    env.submit_job(job);
+    env.wait_records(1);
+
+    inner = 1'b0;
+    for (int b = 0; b < bin_total - 1; b++) inner |= (sbk_model_bin_retried(b) != 0);
+    if (!inner) `SBK_ERROR(("retry_order: the model retried no bin before the last, so the case was not reached"));
+    check_retry_order(job);
+  endtask
+
+  // ===========================================================================
+  // Consecutive bins with different plane exponents
+  // ===========================================================================
+
+  // A retried bin runs every frame with the safe schedule, so its plane
+  // exponents differ from those of a neighbor that ran with the nominal one.
+  task automatic test_exponent_change();
+    sbk_job job;
+    int     bin_total;
+    int     changes;
+
+    if (!offload) $fatal(1, "exponent_change runs in the offload build");
+    load_l5();
+    bin_total = 4;
+    job       = interferer_job("exponent_change", 10, LOG2_W_MAX, bin_total, 2.0);
+    env.submit_job(job);
+    env.wait_records(1);
+
+    changes = 0;
+    for (int b = 0; b + 1 < bin_total; b++)
+      changes += ((sbk_model_bin_retried(b) != 0) != (sbk_model_bin_retried(b + 1) != 0));
+    if (changes == 0)
+      `SBK_ERROR(("exponent_change: the model ran every bin with one schedule, so no exponent changed"));
+    $display("[%0t] exponent_change: %0d schedule changes between consecutive bins", $time, changes);
+    check_retry_order(job);
+  endtask
+
+  // ===========================================================================
+  // Core reset with every burst outstanding, new job at once
+  // ===========================================================================
+
+  task automatic load_set_at_once(int set, sbk_code_set code);
+    bit [31:0] unused;
+    bit        error;
+    env.apb.transfer(1'b1, REG_CODE_SEL, 32'(set), unused, error, 1'b1);
+    if (error) `SBK_ERROR(("CODE_SEL write refused after a core reset"));
+    for (int w = 0; w < CODE_SET_WORDS; w++) begin
+      env.apb.transfer(1'b1, REG_CODE_DATA, code.word(w), unused, error, 1'b1);
+      if (error) `SBK_ERROR(("CODE_DATA word %0d of set %0d refused after a core reset", w, set));
+    end
+    env.code_sets[set] = code;
+  endtask
+
+  task automatic test_reset_outstanding();
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    sbk_axi_burst    last_old;
+    longint unsigned began;
+    longint unsigned released;
+    longint unsigned first_read;
+    int              old_bursts;
+    bit [31:0]       unused;
+    bit              error;
+
+    if (!offload) $fatal(1, "reset_outstanding runs in the offload build");
+    // old bursts return late in the drain window, after the new submission
+    env.axi.min_latency = 3000;
+    env.axi.max_latency = 3600;
+    load_l5();
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 3, 0.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    job    = offload_job("reset_outstanding_dropped", $urandom_range(CTX - 1, 0), cfg, signal, 1,
+                         phase_in_window(cfg, 0), 0);
+    env.submit_job(job);
+
+    // reset once all 16 bursts are in flight
+    began = sbk_hub::core_cycle;
+    while (env.axi.pending.size() < 16) begin
+      @(posedge env.sys.core_clk);
+      if (sbk_hub::core_cycle - began > 200000)
+        $fatal(1, "reset_outstanding: never 16 bursts outstanding, at most %0d", env.axi.max_outstanding);
+    end
+    repeat ($urandom_range(40, 0)) @(posedge env.sys.core_clk);
+    old_bursts = env.axi.pending.size();
+    last_old   = env.axi.pending[$];
+    $display("[%0t] reset_outstanding: core reset with %0d bursts outstanding", $time, old_bursts);
+    env.core_reset($urandom_range(20, 8));
+    released = sbk_hub::core_cycle;
+    if (env.axi.pending.size() == 0)
+      `SBK_ERROR(("reset_outstanding: every burst returned during the reset, so none was drained after it"));
+
+    // a pilot job needs only two sets, so it is queued early in the drain window
+    load_set_at_once(SET_L5_PILOT, l5_pilot);
+    load_set_at_once(SET_NOISE, noise_code);
+    env.apb.transfer(1'b1, REG_IRQ_ENABLE, 32'hF, unused, error, 1'b1);
+    cfg = new();
+    if (!cfg.randomize() with { bin_count == 2; log2_w == LOG2_W_MIN; })
+      $fatal(1, "job configuration does not randomize");
+    cfg.mode      = MODE_PILOT;
+    cfg.channel   = 1'b1;
+    cfg.k         = 5'd8;
+    cfg.data_set  = SET_L5_PILOT;
+    cfg.pilot_set = SET_L5_PILOT;
+    cfg.noise_set = SET_NOISE;
+    cfg.plan_bins(250.0, 62.5);
+    signal = l5_signal(cfg, 1, default_cn0());
+    job    = offload_job("reset_outstanding_after", $urandom_range(CTX - 1, 0), cfg, signal, 1,
+                         phase_in_window(cfg, 0), 0);
+    env.submit_job(job);
+    $display("[%0t] reset_outstanding: new job submitted %0d core cycles after the reset, %0d old bursts still due",
+             $time, sbk_hub::core_cycle - released, env.axi.pending.size());
+    if (env.axi.pending.size() == 0)
+      `SBK_ERROR(("reset_outstanding: every old burst returned before the new job was queued, so the case was not reached"));
+
+    // first read of the new job, with one cycle of slack for the sampling edge
+    while (env.axi.vif.arvalid !== 1'b1) @(posedge env.sys.core_clk);
+    first_read = sbk_hub::core_cycle;
+    $display("[%0t] reset_outstanding: first read %0d core cycles after the reset", $time, first_read - released);
+    if (first_read - released < 4095)
+      `SBK_ERROR(("reset_outstanding: read issued %0d core cycles after the reset, expected at least 4,096",
+                  first_read - released));
+    foreach (env.axi.pending[i])
+      if (env.axi.pending[i] == last_old)
+        `SBK_ERROR(("reset_outstanding: an old burst is still due at the first new read, beyond the latency bound"));
+    checks++;
+    env.wait_records(1);
   endtask
 endclass

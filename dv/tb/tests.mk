@@ -29,10 +29,18 @@ $(eval $(call top_test,dual_short,rx,dual_short,21,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_capture,rx,reset_capture,22,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,joined_capture,rx,joined_capture,26,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,submit_refusals,rx,submit_refusals,23,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,rewrite_while_queued,ax,rewrite_while_queued,27,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,rewrite_while_queued,rx,rewrite_while_queued,28,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,retry_order,ax,retry_order,29,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,exponent_change,ax,exponent_change,36,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,reset_outstanding,ax,reset_outstanding,30,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,rewrite_while_queued_s101,rx,rewrite_while_queued,101,SBK_LAYOUT_SIZE))
 
-# With the E5a 100-chip pilot code a few phases of a bin carry a statistic
-# that differs from the model, at the same result index in every bin
-KNOWN_FAILING += top_ax_e5a_pilot top_ax_e5a_dual
+# Seed 24: noise in one of the eight blocks lets another pilot alignment win
+# at the injected phase and bin, so the combination is not recovered. The
+# record matches the model.
+KNOWN_FAILING += top_ax_e5a_pilot
+
 
 # =============================================================================
 # Acceptance tests at full size, with SBK_ACCEPTANCE=1
