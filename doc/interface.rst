@@ -166,8 +166,10 @@ allocated queue entry names them, and completes with PSLVERR otherwise. The fron
 samples seen on ``fe_valid`` since the front-end reset ended.
 
 A capture fills each named slot with ``SLOT_SAMPLES`` consecutive samples
-(225,280 at full size), starting with the first sample to arrive after the
-write, and a joined capture fills slot 0 and then slot 1 with no gap. The
+(225,280 at full size), and a joined capture fills slot 0 and then slot 1
+with no gap. The first sample arrives after the write's setup phase begins
+and at most 16 front-end samples later, and SLOTn_FIRST reports which one
+it is. The
 slot then becomes valid.
 
 2.4 Context registers

@@ -132,8 +132,8 @@ class sbk_env;
     command        = '0;
     command[1:0]   = slots;
     command[5:4]   = 2'(ctx);
-    apb.transfer(1'b1, REG_CAPTURE, command, unused, error, no_idle);
     count_at_write = fe.count();
+    apb.transfer(1'b1, REG_CAPTURE, command, unused, error, no_idle);
     if (error != expect_refusal)
       `SBK_ERROR(("CAPTURE of slots %b for ctx %0d: PSLVERR %0d, expected %0d",
                   slots, ctx, error, expect_refusal));
