@@ -38,7 +38,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 # Top targets
 # =============================================================================
 
-.PHONY: all tools lint elab test clean FORCE
+.PHONY: all tools lint elab test acceptance clean FORCE
 
 all: lint elab test
 
@@ -100,6 +100,10 @@ ifneq ($(strip $(TESTS)),)
 	  $(foreach t,$(TESTS),$(BUILD_DIR)/$(t)/result)
 endif
 	@scripts/summarize_tests.sh $(BUILD_DIR) "$(TESTS)" "$(KNOWN_FAILING)"
+
+# Full-size jobs and long measurements, outside the per-landing run
+acceptance:
+	@$(MAKE) --no-print-directory SBK_ACCEPTANCE=1 test
 
 # =============================================================================
 # Synthesis
