@@ -138,8 +138,8 @@ and the budgets. Its findings and their fixes are listed below.
      - Medium
      - The test target runs short jobs and a short bin-time measurement.
        Full jobs and statistics run in a separate acceptance target.
-     - Not yet covered. Short jobs run in the test target, but the run
-       times of the test and acceptance targets are not yet reported.
+     - ``make test`` and ``make acceptance``, whose run times are given
+       in the README. The cold-start trials are not built yet.
 
 3. Findings on the Revised Plan
 ===============================
