@@ -294,6 +294,13 @@ are zero.
 The named code sets of a job are its data, pilot and noise sets in dual
 mode, and its pilot and noise sets in pilot mode.
 
+Result rings replace the record registers in a later release. A ring write
+that ends with an error response cannot report itself through the same
+ring, so the engine then latches the job number and the error in a status
+register of the context, frees the queue entry, raises the context's
+interrupt and serves the context no further slot until software clears the
+error.
+
 5. Resets
 =========
 

@@ -156,19 +156,45 @@ the suite yet.
    Item                                              Test
    ================================================= ==========================
    RAM wrappers on every macro kind and in flops     ram_wrappers_s1, _s2
-   Hypothesis count equals the documents' formulas   not yet covered
-   Correct combination equals the coherent sum       not yet covered
-   FFT/IFFT round trip within its exponent bound     not yet covered
-   Data secondary-code boundary inside the K-block   not yet covered
-   Code-Doppler slip of one sample over ten periods  not yet covered
-   Window wrapping the code period                   not yet covered
-   Exponent overflow on a strong signal, one context not yet covered
-   Abort while the combiner buffer fills             not yet covered
-   Each reset alone, in mid-traffic, then an access  not yet covered
-   Use case 1: 76 hypotheses, bit-exact records      not yet covered
-   Use case 1: bin time, offload build               not yet covered
-   Use case 3: 4:2:1:1 shares and re-acquisition     not yet covered
+   FFT bit-exact and against NumPy, both sizes       fft_full_s1, fft_layout_s3,
+                                                     and their _numpy checks
+   FFT/IFFT round trip within its exponent bound     model_numpy
+   Overflow flag on a strong tone, nominal schedule  fft_*, model_numpy
+   Hypothesis count equals the documents' formulas   comb_*, model_numpy
+   Correct combination equals the coherent sum       comb_layout_s1, comb_full_s3
+   Every pilot alignment, minority of +1 chips       comb_layout_s1, comb_full_s3
+   Consecutive bins with different plane exponents   comb_layout_s1,
+                                                     top_ax_exponent_change
+   Use case 1: 76 hypotheses, bit-exact records      top_ax_dual_short,
+                                                     top_rx_dual_short,
+                                                     top_ax_dual_full (acceptance)
+   Use case 1: bin time, offload build               top_ax_bin_interval_short,
+                                                     top_ax_bin_interval
+                                                     (acceptance)
+   L5 pilot mode, 180 accesses per phase             comb_*, model_numpy
+   Noise code unlike the job codes                   top_ax_dual_short
+   Data secondary-code boundary inside the K-block   top_ax_sec_boundary
+   Code-Doppler slip of one sample over ten periods  top_ax_code_slip
+   Window wrapping the code period                   top_ax_window_wrap
+   Exponent overflow on a strong signal, retried     top_ax_overflow_retry,
+                                                     top_ax_retry_order
+   Bins commit in index order after a discard        top_ax_retry_order
+   Each reset alone in mid-capture, capture after it top_rx_reset_capture
+   Core reset with reads outstanding                 top_ax_reset_midjob,
+                                                     top_ax_reset_outstanding
+   Read error naming the failing bin                 top_ax_axi_error
+   Submission refusals with PSLVERR                  top_ax_submit_refusals,
+                                                     top_rx_submit_refusals
+   Code set and slot kept while a queued job names   top_ax_rewrite_while_queued,
+   them                                              top_rx_rewrite_while_queued
+   Joined 22 ms capture and a job on it              top_rx_joined_capture
+   Abort while the combiner buffer fills             not yet covered, abort is
+                                                     not built
+   Use case 3: 4:2:1:1 shares and re-acquisition     not yet covered, deficit
+                                                     scheduling is not built
    Use case 3: isolation under abort, timeout, error not yet covered
+   Result-ring write error latched per context,      not yet covered, rings are
+   entry freed and context held                      not built
    ================================================= ==========================
 
 Statistical acceptance (false-alarm rate, cold-start detection and the
