@@ -33,6 +33,7 @@ check_size        = $(lastword $(subst -, ,$(1)))
 # =============================================================================
 
 include $(sort $(wildcard dv/*/tests.mk))
+include dv/coverage/coverage.mk
 
 # =============================================================================
 # Top targets
