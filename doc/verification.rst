@@ -217,3 +217,56 @@ The table is committed before any run, and later draws only add rows
 is gone. ``scripts/run_mutants.sh`` applies each mutant to a copy of the
 tree under ``build/mutants``, compiles its test first and then runs it. A
 compile failure is reported as a build error, never as a kill.
+
+7. Formal Proofs
+================
+
+SymbiYosys proves the properties that simulation misses most easily, on
+small configurations. Each task is one test named ``formal_SBY_TASK`` in
+``dv/formal/tests.mk``, so the proofs run with ``make test``. A time-out or
+an undecided result fails the test. The proofs are listed in the following
+table.
+
+.. table:: Formal proofs
+
+   ============================== ============================================ ======================
+   Test                           Property                                     Kind
+   ============================== ============================================ ======================
+   formal_async_fifo_order        Sample FIFO at depth 4 with both clocks      Full proof
+                                  free: level at most the depth, no push when
+                                  full, no pop when empty, samples leave in
+                                  push order
+   formal_async_fifo_progress     A stored sample is visible within 3 core     Full proof
+                                  edges, and freed room within 3 front-end
+                                  edges
+   formal_async_fifo_gray         Each Gray pointer changes at most one bit    Full proof
+                                  per edge of its clock
+   formal_peak_insert_*           The insertion keeps the peak list sorted,    Complete,
+                                  free of neighbours and at most 8 long, and   combinational
+                                  routes every entry once
+   formal_ingest_ax_slots         At most 16 landing slots are held, bursts in Full proof,
+                                  flight match the AXI slave, and a slot is    k-induction depth 8
+                                  freed only after it has landed
+   formal_ingest_ax_order         Every landing and delivered beat belongs to  Bounded, 28 cycles
+                                  the request that issued its burst
+   ============================== ============================================ ======================
+
+The FIFO proof assumes one reset of both domains at power-on. The AXI
+proofs start after the read drain and use an in-order slave with request
+counts from 1 to 4,095. The scheduler queue has no proof, and its bound
+checker covers the same properties in simulation. The FIFO and peak-list
+properties are also concurrent assertions in ``sbk_async_fifo_checker`` and
+``sbk_peak_list_checker``. The AXI reader's burst count and beat count are
+asserted in ``sbk_ingest_checker``, and its slot and order invariants are
+not yet written as simulation assertions.
+
+8. Coverage
+===========
+
+``make coverage`` builds the testbenches under Verilator, runs every
+simulation test of the suite, merges the data and reports line and branch
+coverage per unit with ``scripts/coverage_report.py``. Exclusions stand in
+``dv/coverage/exclusions.txt``, each with its reason. The target fails
+below 90 % of lines or branches, on a missing or unparsed coverage file, or
+on a cover point that was never hit. It runs outside the per-landing CI,
+because the Verilator builds take about ten minutes.
