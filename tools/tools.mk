@@ -171,7 +171,7 @@ PNR              := laypnr
 PNR_VERSION      := $(PNR) -version
 
 # Tools that lint, elab and test need, and every version line
-CI_TOOLS         := $(SIM) $(SYN) $(VERILATOR) $(SLANG)
+CI_TOOLS         := $(SIM) $(SYN) $(VERILATOR) $(SLANG) sby yosys
 TOOL_VERSIONS    := "$(SIM_VERSION)" "$(SYN_VERSION)" "$(EQ_VERSION)" "$(PNR_VERSION)" \
                     "$(VERILATOR_VERSION)" "$(SLANG_VERSION)"
 
