@@ -49,6 +49,7 @@ module tb_fft;
   int    stall_percent = 30;
   int    gap_percent   = 5;
   int    reset_frame   = -1;
+  bit    lone_sum      = 1'b0;
   string dump_name     = "";
   int    dump_file     = 0;
   int    errors        = 0;
@@ -182,6 +183,25 @@ module tb_fft;
       end
     endfunction
 
+    // x[i] = x[i+N/2] at one full-scale corner on one component, zero
+    // elsewhere: stage 0 unscaled saturates that one sum component alone,
+    // later stages halve and stay in range
+    function void fill_lone_sum(fft_frame frame, bit imaginary);
+      int pair = rand_range(0, N / 2 - 1);
+      int value = $urandom_range(0, 1) ? MANT_LIMIT : -MANT_LIMIT - 1;
+      for (int e = 0; e < N; e++) begin
+        frame.in_re[e] = 0;
+        frame.in_im[e] = 0;
+      end
+      if (imaginary) begin
+        frame.in_im[pair] = value;
+        frame.in_im[pair + N / 2] = value;
+      end else begin
+        frame.in_re[pair] = value;
+        frame.in_re[pair + N / 2] = value;
+      end
+    endfunction
+
     function fft_frame make(int shape_index);
       fft_frame frame = new(next_id++);
       frame.hdr = '0;
@@ -246,6 +266,14 @@ module tb_fft;
           frame.hdr.inverse = 1'b1;
           frame.hdr.sched = FFT_STAGES'($urandom);
           fill_tone(frame, rand_range(100, 65536), rand_range(0, N - 1));
+        end
+        20, 21: begin
+          frame.shape = shape_index == 20 ? "lone real sum saturation" : "lone imaginary sum saturation";
+          frame.hdr.kind = FRAME_INV_D;
+          frame.hdr.inverse = 1'($urandom);
+          frame.hdr.sched = SCHED_SAFE & ~FFT_STAGES'(1);
+          frame.needs_overflow = 1'b1;
+          fill_lone_sum(frame, shape_index == 21);
         end
         default: begin
           frame.shape = "noise random direction and schedule";
@@ -492,6 +520,7 @@ module tb_fft;
     void'($value$plusargs("stall=%d", stall_percent));
     void'($value$plusargs("gap=%d", gap_percent));
     void'($value$plusargs("reset_at=%d", reset_frame));
+    lone_sum = $test$plusargs("lone_sum");
     if ($value$plusargs("dump=%s", dump_name)) begin
       dump_file = $fopen(dump_name, "w");
       if (dump_file == 0) $fatal(1, "cannot open %s", dump_name);
@@ -515,7 +544,8 @@ module tb_fft;
     // first frame starts in the first cycle after reset
     for (int f = 0; f < frame_total; f++) begin
       fft_frame frame;
-      frame = generator.make(f < 8 ? f : 8 + int'($urandom_range(0, 2)));
+      if (lone_sum) frame = generator.make(20 + f % 2);
+      else frame = generator.make(f < 8 ? f : 8 + int'($urandom_range(0, 2)));
       if (f == reset_frame) begin
         driver.send(frame, BEATS / 2);
         reset_in_traffic();

@@ -36,3 +36,9 @@ $(eval $(call fft_numpy_test,fft_layout_s3))
 
 $(eval $(call sim_test,fft_reset_layout_s5,dv/fft/tb_fft.f,tb_fft,5,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE,+frames=12 +reset_at=5))
 $(eval $(call sim_test,fft_reset_full_s6,dv/fft/tb_fft.f,tb_fft,6,sbk_fft,$(FFT_MODEL),,+frames=8 +reset_at=2))
+
+# =============================================================================
+# One saturating butterfly sum component, overflow flag
+# =============================================================================
+
+$(eval $(call sim_test,fft_saturate_layout_s8,dv/fft/tb_fft.f,tb_fft,8,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE,+frames=8 +lone_sum))

@@ -11,16 +11,12 @@
 splitnets on
 
 [gold]
-read_slang --allow-toplevel-iface-ports -F gold/sbk_ax.f --top sbk_fft_twiddle
-hierarchy -top sbk_fft_twiddle
-blackbox sbk_fft_twiddle_rom*
+read_slang --allow-toplevel-iface-ports --blackboxed-module sbk_fft_twiddle_rom -F gold/sbk_ax.f --top sbk_fft_twiddle
 prep -top sbk_fft_twiddle
 opt_clean
 
 [gate]
-read_slang --allow-toplevel-iface-ports -F gate/sbk_ax.f --top sbk_fft_twiddle
-hierarchy -top sbk_fft_twiddle
-blackbox sbk_fft_twiddle_rom*
+read_slang --allow-toplevel-iface-ports --blackboxed-module sbk_fft_twiddle_rom -F gate/sbk_ax.f --top sbk_fft_twiddle
 prep -top sbk_fft_twiddle
 opt_clean
 
