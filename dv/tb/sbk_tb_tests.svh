@@ -72,6 +72,7 @@ class sbk_test_runner;
       "retry_order":     test_retry_order();
       "exponent_change": test_exponent_change();
       "reset_outstanding": test_reset_outstanding();
+      "short_k":         test_short_k();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -294,6 +295,40 @@ class sbk_test_runner;
       env.submit_job(job);
     end
     env.wait_records(jobs);
+  endtask
+
+  // ===========================================================================
+  // One and two blocks per bin, results close together
+  // ===========================================================================
+
+  // With K = 1 every pilot alignment of the same chip sign ties, so the
+  // combination is not checked against the injected one, only the record.
+  task automatic test_short_k();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    int         truth_bin;
+    int         submitted;
+
+    if (!offload) $fatal(1, "short_k runs in the offload build");
+    load_l5();
+    submitted = 0;
+    for (int k = 1; k <= 2; k++) begin
+      for (int pilot_mode = 0; pilot_mode < 2; pilot_mode++) begin
+        cfg           = l5_dual_cfg(k, LOG2_W_MIN + 2, 2, -250.0);
+        cfg.mode      = pilot_mode ? MODE_PILOT : MODE_DUAL;
+        cfg.channel   = 1'(pilot_mode);
+        truth_bin     = $urandom_range(1, 0);
+        signal        = l5_signal(cfg, truth_bin, default_cn0() + 12.0);
+        job = offload_job($sformatf("short_k%0d_%s", k, pilot_mode ? "pilot" : "dual"),
+                          submitted % CTX, cfg, signal, truth_bin, phase_in_window(cfg, 0),
+                          $urandom_range(199, 0));
+        job.truth.valid = 1'b0;
+        env.submit_job(job);
+        submitted++;
+      end
+    end
+    env.wait_records(submitted);
   endtask
 
   // ===========================================================================
