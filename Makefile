@@ -39,7 +39,7 @@ include dv/coverage/coverage.mk
 # Top targets
 # =============================================================================
 
-.PHONY: all tools lint elab test acceptance clean FORCE
+.PHONY: all tools lint elab test mutants acceptance clean FORCE
 
 all: lint elab test
 
@@ -101,6 +101,10 @@ ifneq ($(strip $(TESTS)),)
 	  $(foreach t,$(TESTS),$(BUILD_DIR)/$(t)/result)
 endif
 	@scripts/summarize_tests.sh $(BUILD_DIR) "$(TESTS)" "$(KNOWN_FAILING)"
+
+# One-line RTL faults, each applied to a copy and run against its check
+mutants:
+	@scripts/run_mutants.sh
 
 # Full-size jobs and long measurements, outside the per-landing run
 acceptance:

@@ -197,9 +197,9 @@ the suite yet.
    entry freed and context held                      not built
    ================================================= ==========================
 
-Statistical acceptance (false-alarm rate, cold-start detection and the
-statistic's error against NumPy) and full-length jobs run outside CI. Their
-target is not built yet.
+Full-length jobs run outside CI in ``make acceptance``. Statistical
+acceptance (false-alarm rate, cold-start detection and the statistic's
+error against NumPy) is not built yet.
 
 6. Mutants
 ==========
@@ -216,7 +216,20 @@ The table is committed before any run, and later draws only add rows
 (``--add``). A row leaves the table only if it does not build or its line
 is gone. ``scripts/run_mutants.sh`` applies each mutant to a copy of the
 tree under ``build/mutants``, compiles its test first and then runs it. A
-compile failure is reported as a build error, never as a kill.
+compile failure is reported as a build error, never as a kill, and a
+wall-clock time-out decides nothing. ``make mutants`` runs every row, four
+at a time, and fails on a survivor, a build error, an undecided row or more
+than two waivers.
+
+Row O10 was removed because it does not build. The first run left ten
+survivors, which were resolved as follows: O15 by the new test
+``fft_saturate_layout_s8``, C10 and C13 by the existing tests
+``top_ax_retry_order`` and ``top_rx_submit_refusals``, O01, O04, O07 and O11
+by equivalence runs, and C04 and O03 by the two waivers whose reasons stand
+in the table. O08 changes the peak unit's comparison with list entry 0 for
+a result that follows another in the next cycle, which the combiner never
+produces at the top level, so it is checked by the peak unit's own
+testbench.
 
 7. Formal Proofs
 ================

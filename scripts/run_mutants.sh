@@ -1,7 +1,11 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_mutants.sh : apply each mutant to a copy and run its test
+# run_mutants.sh : apply each mutant to a copy and run its check
 # =============================================================================
+#
+# Usage: scripts/run_mutants.sh [ID ...]
+# The test column of a row names a make test, "eqy" for an equivalence run of
+# formal/mutants/ID.eqy, or "waived: REASON". MUTANT_JOBS rows run at once.
 
 set -euo pipefail
 
@@ -9,6 +13,8 @@ cd "$(dirname "$0")/.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 work_root=build/mutants
+jobs=${MUTANT_JOBS:-4}
+waiver_limit=2
 
 if [[ ! -f $table ]]; then
   echo "run_mutants: no table $table"
@@ -22,40 +28,53 @@ else
   mapfile -t ids < <(tail -n +2 "$table" | cut -f 1 | grep -v '^$')
 fi
 
-killed=0
-survived=0
-broken=0
-not_run=0
+# =============================================================================
+# One row, outcome written to its folder
+# =============================================================================
 
-for id in "${ids[@]}"; do
+run_one() {
+  local id=$1
+  local work=$work_root/$id
+  local row file line old new test outcome
+  rm -rf "$work"
+  mkdir -p "$work"
+
   row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
   if [[ -z $row ]]; then
-    echo "$id: not in $table"
-    not_run=$((not_run + 1))
-    continue
+    echo "not-run not in $table" > "$work.outcome"
+    return
   fi
   IFS=$'\t' read -r _ file line old new test <<< "$row"
 
-  if [[ -z ${test:-} ]]; then
-    echo "$id: no covering test named"
-    not_run=$((not_run + 1))
-    continue
-  fi
+  case ${test:-} in
+    "")
+      echo "not-run no check named" > "$work.outcome"
+      return
+      ;;
+    waived:*)
+      echo "waived ${test#waived: }" > "$work.outcome"
+      return
+      ;;
+    eqy)
+      if MUTANT_TABLE=$table formal/mutants/eqy_mutant.sh "$id" "$work/eqy" > "$work/eqy.log" 2>&1; then
+        echo "equivalent formal/mutants/$id.eqy" > "$work.outcome"
+      else
+        echo "not-run equivalence not proved ($work/eqy.log)" > "$work.outcome"
+      fi
+      return
+      ;;
+  esac
 
   # Fresh copy of the tree
-  work=$work_root/$id
-  rm -rf "$work"
-  mkdir -p "$work"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$work"
 
   # The line must still read as drawn
   current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
   if [[ $current != "$old" ]]; then
-    echo "$id: $file:$line no longer reads as drawn"
-    not_run=$((not_run + 1))
-    continue
+    echo "not-run $file:$line no longer reads as drawn" > "$work.outcome"
+    return
   fi
-  OLD_TEXT=$old NEW_TEXT=$new awk -v target="$line" '
+  NEW_TEXT=$new awk -v target="$line" '
     NR == target {
       match($0, /^[[:space:]]*/)
       print substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"]
@@ -67,23 +86,51 @@ for id in "${ids[@]}"; do
 
   # A build error is not a kill
   if ! make -C "$work" --no-print-directory BUILD_DIR=build "build-$test" > "$work/build.log" 2>&1; then
-    echo "$id: does not build ($work/build.log)"
-    broken=$((broken + 1))
-    continue
+    echo "broken does not build ($work/build.log)" > "$work.outcome"
+    return
   fi
 
   # A wall-clock time-out decides nothing; the testbench's cycle watchdog does
   if make -C "$work" --no-print-directory BUILD_DIR=build "test-$test" > "$work/test.log" 2>&1; then
-    echo "$id: survived $test"
-    survived=$((survived + 1))
+    outcome="survived $test"
   elif grep -q "timed out" "$work/build/$test/result" 2> /dev/null; then
-    echo "$id: $test timed out, undecided"
-    not_run=$((not_run + 1))
+    outcome="not-run $test timed out"
   else
-    echo "$id: killed by $test"
-    killed=$((killed + 1))
+    outcome="killed $test"
+  fi
+  echo "$outcome" > "$work.outcome"
+}
+
+# =============================================================================
+# Rows in parallel, then the summary
+# =============================================================================
+
+mkdir -p "$work_root"
+running=0
+for id in "${ids[@]}"; do
+  rm -f "$work_root/$id.outcome"
+  run_one "$id" &
+  running=$((running + 1))
+  if [[ $running -ge $jobs ]]; then
+    wait -n || true
+    running=$((running - 1))
   fi
 done
+wait
 
-echo "$killed killed, $survived survived, $broken did not build, $not_run not run"
-[[ $survived -eq 0 && $broken -eq 0 && $not_run -eq 0 ]]
+declare -A count=([killed]=0 [survived]=0 [broken]=0 [not-run]=0 [equivalent]=0 [waived]=0)
+for id in "${ids[@]}"; do
+  if [[ -f $work_root/$id.outcome ]]; then
+    read -r kind detail < "$work_root/$id.outcome"
+  else
+    kind=not-run
+    detail="no outcome written"
+  fi
+  echo "$id: $kind $detail"
+  count[$kind]=$((count[$kind] + 1))
+done
+
+echo "${count[killed]} killed, ${count[equivalent]} proved equivalent, ${count[waived]} waived," \
+     "${count[survived]} survived, ${count[broken]} did not build, ${count[not-run]} not run"
+[[ ${count[survived]} -eq 0 && ${count[broken]} -eq 0 && ${count[not-run]} -eq 0 \
+   && ${count[waived]} -le $waiver_limit ]]
