@@ -469,7 +469,9 @@ module sbk_peak
   logic        [PEAK_COUNT_W-1:0] peak_count;
 
   assign end_ctx        = jobs.end_tag.ctx;
-  assign jobs.end_ready = out_of_reset && !record_valid && !carry_valid;
+  // A job can end right after its noise outcome, so the end waits until the
+  // threshold multiply has written every pending threshold.
+  assign jobs.end_ready = out_of_reset && !record_valid && !carry_valid && !threshold_busy;
 
   always_comb begin
     peak_count = '0;
