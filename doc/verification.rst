@@ -188,6 +188,10 @@ the suite yet.
    Code set and slot kept while a queued job names   top_ax_rewrite_while_queued,
    them                                              top_rx_rewrite_while_queued
    Joined 22 ms capture and a job on it              top_rx_joined_capture
+   Peak list, threshold and record against an        peak_s1, peak_s2,
+   independent reference, back-to-back results,      peak_layout_s3,
+   kills, and a job ending right after its noise     peak_early_end_s4
+   pass
    Abort while the combiner buffer fills             not yet covered, abort is
                                                      not built
    Use case 3: 4:2:1:1 shares and re-acquisition     not yet covered, deficit
@@ -228,8 +232,8 @@ survivors, which were resolved as follows: O15 by the new test
 by equivalence runs, and C04 and O03 by the two waivers whose reasons stand
 in the table. O08 changes the peak unit's comparison with list entry 0 for
 a result that follows another in the next cycle, which the combiner never
-produces at the top level, so it is checked by the peak unit's own
-testbench.
+produces at the top level, so the peak unit's own testbench kills it in
+``peak_s1``.
 
 7. Formal Proofs
 ================
