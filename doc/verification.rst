@@ -18,8 +18,8 @@ build under Verilator, which measures line and branch coverage.
 1. Checks Run in CI
 ===================
 
-CI runs ``make lint elab test`` on every landing. The three targets are
-described in the following table.
+CI runs ``make lint elab test mutants`` on every landing. The four targets
+are described in the following table.
 
 .. table:: CI targets
 
@@ -31,8 +31,12 @@ described in the following table.
    elab     Synthesis elaboration of both builds at both sizes, refusing any
             latch outside ``sbk_clock_gate``, combinational loop, undriven
             net or net with several drivers
-   test     Every test of every testbench folder, in parallel
+   test     Every test of every testbench folder, in parallel, the formal
+            proofs included
+   mutants  Every row of the mutant table against its check (section 6)
    ======== ==================================================================
+
+``make coverage`` and ``make acceptance`` run outside CI.
 
 Every Verilator waiver is in ``lint/waivers.vlt`` with its reason, and slang
 runs with the options in ``lint/slang.opts``. A lint or elaboration step

@@ -93,6 +93,7 @@ Each figure names the make target that measured it.
 | Hypotheses per phase, dual L5, K = 10               | `make test` (`comb_*`, `model_numpy`) | 76 | 76 |
 | Accesses per phase, L5 pilot, K = 20                | `make test` (`model_numpy`, `comb_*`) | 180 | 180 |
 | Line and branch coverage of the RTL after exclusions | `make coverage` | 99.5 % lines, 97.8 % branches | 90 % |
+| Mutants: 29 one-line RTL faults | `make mutants` | 23 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles) | `make test` (`formal_*`) | all pass | all pass |
 | Synthesis, full size, slow corner                   | `make synth` | see `doc/implementation.rst` | 600 MHz |
 
@@ -101,7 +102,7 @@ Each figure names the make target that measured it.
 CI runs
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 `make test` prints one line per test and ends with `N passed, M failed`.
