@@ -104,9 +104,10 @@ i``.
 Registers are 32 bits wide at word-aligned byte addresses. Every access
 completes with PREADY; an access that the engine must refuse completes with
 PSLVERR and changes nothing. Reads of unmapped addresses return 0 without
-error, and writes to them and to read-only registers are ignored. A
-submission may hold PREADY low for a few cycles while the scheduler checks
-the descriptor.
+error, and writes to them and to read-only registers are ignored. Reads
+and descriptor writes complete after two wait states, and a submission may
+hold PREADY low for a few more cycles while the scheduler checks the
+descriptor.
 
 2.2 Global registers
 --------------------

@@ -6,14 +6,27 @@ module sbk_comb_square
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int PROD_W = 2 * HALF_W,
-  localparam int MID_W  = PROD_W + 1,
-  localparam int LOW_W  = MAG_W
+    localparam int PROD_W     = 2 * HALF_W,
+    localparam int PIECE_W    = 3,
+    localparam int PIECES     = (HALF_W + PIECE_W - 1) / PIECE_W,
+    localparam int PART_W     = HALF_W + PIECE_W,
+    localparam int SUM_W      = PROD_W + 1,
+    localparam int MID_SHIFT  = HALF_W + 1,
+    localparam int HIGH_SHIFT = 2 * HALF_W,
+    localparam int MID_W      = SUM_W + 1
 ) (
-  input  logic                        clk,
-  input  sbk_comb_sum_t               value,
-  output logic          [POWER_W-1:0] power
+    input  logic                        clk,
+    input  sbk_comb_sum_t               value,
+    output logic          [POWER_W-1:0] power
 );
+
+  typedef logic [PIECES-1:0][PART_W-1:0] partial_t;
+
+  typedef struct packed {
+    partial_t high;
+    partial_t mixed;
+    partial_t low;
+  } partials_t;
 
   typedef struct packed {
     logic [PROD_W-1:0] high;
@@ -21,14 +34,31 @@ module sbk_comb_square
     logic [PROD_W-1:0] low;
   } products_t;
 
-  logic      [    1:0][     MAG_W-1:0] magnitude;
-  products_t [    1:0]                 products;
-  logic      [    1:0][     MID_W-1:0] mid;
-  logic      [    1:0][    PROD_W-1:0] high_q;
-  logic      [    1:0][      HALF_W:0] low_q;
-  logic      [    1:0][      SQ_W-1:0] square;
-  logic      [LOW_W:0]                 sum_low;
-  logic      [    1:0][SQ_W-LOW_W-1:0] square_high;
+  function automatic partial_t split_product(input logic [HALF_W-1:0] left,
+                                             input logic [HALF_W-1:0] right);
+    partial_t result;
+    for (int p = 0; p < PIECES; p++) begin
+      result[p] = PART_W'(left * PIECE_W'(right >> (p * PIECE_W)));
+    end
+    return result;
+  endfunction
+
+  function automatic logic [PROD_W-1:0] join_product(input partial_t part);
+    logic [PROD_W-1:0] sum;
+    sum = '0;
+    for (int p = 0; p < PIECES; p++) sum = sum + (PROD_W'(part[p]) << (p * PIECE_W));
+    return sum;
+  endfunction
+
+  logic      [          1:0][MAG_W-1:0] magnitude;
+  partials_t [          1:0]            partials;
+  products_t [          1:0]            products;
+  logic      [    SUM_W-1:0]            sum_high;
+  logic      [    SUM_W-1:0]            sum_mixed;
+  logic      [    SUM_W-1:0]            sum_low;
+  logic      [    SUM_W-1:0]            high_q;
+  logic      [    MID_W-1:0]            mid;
+  logic      [MID_SHIFT-1:0]            low_q;
 
   // ===========================================================================
   // Magnitudes
@@ -40,7 +70,7 @@ module sbk_comb_square
   end
 
   // ===========================================================================
-  // Square from 11-bit halves
+  // Products of 11-bit halves in slices
   // ===========================================================================
 
   for (genvar c = 0; c < 2; c++) begin : g_component
@@ -51,38 +81,40 @@ module sbk_comb_square
     assign lower = magnitude[c][HALF_W-1:0];
 
     always_ff @(posedge clk) begin
-      products[c].high  <= upper * upper;
-      products[c].mixed <= upper * lower;
-      products[c].low   <= lower * lower;
-    end
-
-    // (u 2^11 + l)^2 = u^2 2^22 + u l 2^12 + l^2
-    always_ff @(posedge clk) begin
-      mid[c]    <= MID_W'(products[c].mixed) + MID_W'(products[c].low[PROD_W-1:HALF_W+1]);
-      high_q[c] <= products[c].high;
-      low_q[c]  <= products[c].low[HALF_W:0];
+      partials[c].high  <= split_product(upper, upper);
+      partials[c].mixed <= split_product(upper, lower);
+      partials[c].low   <= split_product(lower, lower);
     end
 
     always_ff @(posedge clk) begin
-      square[c] <= {high_q[c] + PROD_W'(mid[c][MID_W-1:HALF_W-1]), mid[c][HALF_W-2:0], low_q[c]};
+      products[c].high  <= join_product(partials[c].high);
+      products[c].mixed <= join_product(partials[c].mixed);
+      products[c].low   <= join_product(partials[c].low);
     end
   end
 
   // ===========================================================================
-  // Sum of the two squares in two halves
+  // Sum of the two squares
   // ===========================================================================
 
+  // (u 2^11 + l)^2 = u^2 2^22 + u l 2^12 + l^2, summed term by term. Like
+  // terms of the two components are added first, which keeps the whole square
+  // at the SQUARE_LATENCY that the delay lines of stage 2 assume.
   always_ff @(posedge clk) begin
-    sum_low        <= (LOW_W + 1)'(square[0][LOW_W-1:0]) + (LOW_W + 1)'(square[1][LOW_W-1:0]);
-    square_high[0] <= square[0][SQ_W-1:LOW_W];
-    square_high[1] <= square[1][SQ_W-1:LOW_W];
+    sum_high  <= SUM_W'(products[0].high) + SUM_W'(products[1].high);
+    sum_mixed <= SUM_W'(products[0].mixed) + SUM_W'(products[1].mixed);
+    sum_low   <= SUM_W'(products[0].low) + SUM_W'(products[1].low);
+  end
+
+  always_ff @(posedge clk) begin
+    mid    <= MID_W'(sum_mixed) + MID_W'(sum_low[SUM_W-1:MID_SHIFT]);
+    high_q <= sum_high;
+    low_q  <= sum_low[MID_SHIFT-1:0];
   end
 
   always_ff @(posedge clk) begin
     power <= {
-      (POWER_W - LOW_W)'(square_high[0]) + (POWER_W - LOW_W)'(square_high[1])
-              + (POWER_W - LOW_W)'(sum_low[LOW_W]),
-      sum_low[LOW_W-1:0]
+      high_q + SUM_W'(mid[MID_W-1:HIGH_SHIFT-MID_SHIFT]), mid[HIGH_SHIFT-MID_SHIFT-1:0], low_q
     };
   end
 

@@ -47,8 +47,9 @@ module sbk_regs
   localparam logic [7:0] ADDR_QUEUE = 8'h48;
   localparam logic [7:0] ADDR_RECORD_COUNT = 8'h54;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     APB_IDLE,
+    APB_HELD,
     APB_SUBMIT,
     APB_CAPTURE,
     APB_CODE
@@ -84,16 +85,14 @@ module sbk_regs
   // Address decode
   // ===========================================================================
 
-  logic                  access;
-  logic [           7:0] block_index;
-  logic [           7:0] offset;
-  logic                  global_block;
-  logic                  context_block;
-  logic [     CTX_W-1:0] block_ctx;
-  logic                  desc_hit;
-  logic                  record_hit;
-  logic [DESC_IDX_W-1:0] desc_index;
-  logic [ REC_IDX_W-1:0] record_index;
+  logic             access;
+  logic [      7:0] block_index;
+  logic [      7:0] offset;
+  logic             global_block;
+  logic             context_block;
+  logic [CTX_W-1:0] block_ctx;
+  logic             desc_hit;
+  logic             record_hit;
 
   assign access        = apb.psel && apb.penable && !apb.pready;
   assign block_index   = apb.paddr[15:8];
@@ -103,37 +102,75 @@ module sbk_regs
   assign block_ctx     = CTX_W'(block_index - 8'd1);
   assign desc_hit      = context_block && offset[7:6] == 2'b00;
   assign record_hit    = context_block && offset[7];
-  assign desc_index    = offset[2+:DESC_IDX_W];
-  assign record_index  = offset[2+:REC_IDX_W];
 
   // ===========================================================================
   // Register state
   // ===========================================================================
 
-  apb_state_e                                           apb_state;
-  logic        [  CODE_SET_W-1:0]                       code_sel_set;
-  logic        [ WORD_ADDR_W-1:0]                       code_sel_word;
-  logic        [         CTX-1:0]                       irq_status;
-  logic        [         CTX-1:0]                       irq_enable;
-  logic        [         CTX-1:0][DESC_WORDS-1:0][31:0] desc_words;
-  logic        [         CTX-1:0][  STATUS_W-1:0]       submit_status;
-  logic        [         CTX-1:0][     JOB_W-1:0]       submit_job;
-  logic        [         CTX-1:0][          31:0]       record_count;
-  sbk_record_t [         CTX-1:0]                       record_last;
-  logic                                                 record_ready;
-  logic        [       CTX_W-1:0]                       submit_ctx;
+  apb_state_e                                          apb_state;
+  logic        [ CODE_SET_W-1:0]                       code_sel_set;
+  logic        [WORD_ADDR_W-1:0]                       code_sel_word;
+  logic        [        CTX-1:0]                       irq_status;
+  logic        [        CTX-1:0]                       irq_enable;
+  logic        [        CTX-1:0][DESC_WORDS-1:0][31:0] desc_words;
+  logic        [        CTX-1:0][  STATUS_W-1:0]       submit_status;
+  logic        [        CTX-1:0][     JOB_W-1:0]       submit_job;
+  logic        [        CTX-1:0][          31:0]       record_count;
+  sbk_record_t [        CTX-1:0]                       record_last;
+  logic                                                record_ready;
+  logic        [      CTX_W-1:0]                       submit_ctx;
+
+  // ===========================================================================
+  // Held decode
+  // ===========================================================================
+
+  // Reads and descriptor writes complete one cycle after the decode is
+  // registered, so the read mux and the descriptor write enables start from
+  // registers rather than from the late APB inputs.
+  logic                                                held_global;
+  logic                                                held_context;
+  logic                                                held_desc;
+  logic                                                held_record;
+  logic        [      CTX_W-1:0]                       held_ctx;
+  logic        [            7:0]                       held_offset;
+  logic                                                held_write;
+  logic        [ DESC_IDX_W-1:0]                       held_desc_index;
+  logic        [  REC_IDX_W-1:0]                       held_record_index;
+
+  assign held_desc_index   = held_offset[2+:DESC_IDX_W];
+  assign held_record_index = held_offset[2+:REC_IDX_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_global  <= 1'b0;
+      held_context <= 1'b0;
+      held_desc    <= 1'b0;
+      held_record  <= 1'b0;
+      held_ctx     <= '0;
+      held_offset  <= '0;
+      held_write   <= 1'b0;
+    end else if (access && apb_state == APB_IDLE) begin
+      held_global  <= global_block;
+      held_context <= context_block;
+      held_desc    <= desc_hit;
+      held_record  <= record_hit;
+      held_ctx     <= block_ctx;
+      held_offset  <= offset;
+      held_write   <= apb.pwrite;
+    end
+  end
 
   // ===========================================================================
   // Read data
   // ===========================================================================
 
-  logic        [            31:0]                       read_data;
-  logic        [            31:0]                       build_word;
-  logic        [            31:0]                       slot_status_word;
-  logic        [RECORD_WORDS-1:0][          31:0]       ctx_record_words;
+  logic [            31:0]       read_data;
+  logic [            31:0]       build_word;
+  logic [            31:0]       slot_status_word;
+  logic [RECORD_WORDS-1:0][31:0] ctx_record_words;
 
   assign build_word = {15'b0, !RECEIVER, 8'(LOG2_W_MAX), 8'(LOG2_N)};
-  assign ctx_record_words = record_words(record_last[block_ctx]);
+  assign ctx_record_words = record_words(record_last[held_ctx]);
 
   always_comb begin
     slot_status_word = '0;
@@ -152,8 +189,8 @@ module sbk_regs
 
   always_comb begin
     read_data = '0;
-    if (global_block) begin
-      case (offset)
+    if (held_global) begin
+      case (held_offset)
         ADDR_ID:          read_data = ID_VALUE;
         ADDR_BUILD:       read_data = build_word;
         ADDR_STATUS:      read_data = {27'b0, |submit.active, submit.active};
@@ -166,16 +203,16 @@ module sbk_regs
         ADDR_DROPPED:     read_data = RECEIVER ? capture.dropped : '0;
         default:          read_data = '0;
       endcase
-    end else if (desc_hit) begin
-      read_data = desc_words[block_ctx][desc_index];
-    end else if (record_hit) begin
-      read_data = ctx_record_words[record_index];
-    end else if (context_block) begin
-      case (offset)
+    end else if (held_desc) begin
+      read_data = desc_words[held_ctx][held_desc_index];
+    end else if (held_record) begin
+      read_data = ctx_record_words[held_record_index];
+    end else if (held_context) begin
+      case (held_offset)
         ADDR_SUBMIT_STATUS:
-        read_data = {16'b0, submit_job[block_ctx], 4'b0, submit_status[block_ctx]};
-        ADDR_QUEUE: read_data = {27'b0, submit.active[block_ctx], 1'b0, submit.queued[block_ctx]};
-        ADDR_RECORD_COUNT: read_data = record_count[block_ctx];
+        read_data = {16'b0, submit_job[held_ctx], 4'b0, submit_status[held_ctx]};
+        ADDR_QUEUE: read_data = {27'b0, submit.active[held_ctx], 1'b0, submit.queued[held_ctx]};
+        ADDR_RECORD_COUNT: read_data = record_count[held_ctx];
         default: read_data = '0;
       endcase
     end
@@ -220,6 +257,9 @@ module sbk_regs
 
       case (apb_state)
         APB_IDLE: begin
+          // Cleared at the start of any write, so that no decode reaches PRDATA
+          if (access && apb.pwrite) apb.prdata <= '0;
+
           if (write_submit) begin
             apb_state    <= APB_SUBMIT;
             submit.valid <= 1'b1;
@@ -237,11 +277,18 @@ module sbk_regs
             code.set   <= code_sel_set;
             code.word  <= code_sel_word;
             code.data  <= apb.pwdata;
+          end else if (access && (!apb.pwrite || desc_hit)) begin
+            apb_state <= APB_HELD;
           end else if (access) begin
             apb.pready  <= 1'b1;
-            apb.prdata  <= apb.pwrite ? '0 : read_data;
             apb.pslverr <= (write_capture) || (write_code && code_refused);
           end
+        end
+
+        APB_HELD: begin
+          apb_state  <= APB_IDLE;
+          apb.pready <= 1'b1;
+          apb.prdata <= held_write ? '0 : read_data;
         end
 
         APB_SUBMIT: begin
@@ -325,7 +372,9 @@ module sbk_regs
       if (apb_state == APB_CODE && code.ready) code_sel_word <= code_sel_word + WORD_ADDR_W'(1);
 
       // descriptor staging
-      if (write_plain && desc_hit) desc_words[block_ctx][desc_index] <= apb.pwdata;
+      if (apb_state == APB_HELD && held_write && held_desc) begin
+        desc_words[held_ctx][held_desc_index] <= apb.pwdata;
+      end
 
       // submission answer
       if (apb_state == APB_SUBMIT && submit.done) begin
