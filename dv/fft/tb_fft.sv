@@ -50,9 +50,11 @@ module tb_fft;
   int    gap_percent   = 5;
   int    reset_frame   = -1;
   bit    lone_sum      = 1'b0;
+  bit    round_trip    = 1'b0;
   string dump_name     = "";
   int    dump_file     = 0;
   int    errors        = 0;
+  real   worst_rms     = 0.0;
 
   function automatic int popcount(logic [FFT_STAGES-1:0] value);
     int count = 0;
@@ -64,6 +66,50 @@ module tb_fft;
     if (value > MANT_LIMIT) return MANT_LIMIT;
     if (value < -MANT_LIMIT - 1) return -MANT_LIMIT - 1;
     return value;
+  endfunction
+
+  // ===========================================================================
+  // Round-trip error bound
+  // ===========================================================================
+
+  // same bound as dv/model/check_model.py
+  localparam real SQRT2 = 1.41421356237309504880;
+  localparam real GAMMA = 1.0 + SQRT2 / 2.0 / 65536.0;
+
+  // radix-2^2 twiddle stages
+  function automatic bit twiddle_stage(int s);
+    for (int q = 0; 2 * q + 1 < LOG2_N; q++) begin
+      if ((N >> (2 * q)) > 4 && s == 2 * q + 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int twiddle_count();
+    int count = 0;
+    for (int s = 0; s < LOG2_N; s++) count += twiddle_stage(s);
+    return count;
+  endfunction
+
+  // rms error bound of one pass
+  function automatic real rms_bound(logic [FFT_STAGES-1:0] sched);
+    real rms = 0.0;
+    for (int s = 0; s < LOG2_N; s++) begin
+      real eps;
+      real gain;
+      eps = 0.0;
+      gain = 1.0;
+      if (sched[s]) eps += SQRT2 / 2.0;
+      if (twiddle_stage(s)) eps += SQRT2 / 2.0 + 2.0;
+      for (int t = s + 1; t < LOG2_N; t++) gain *= sched[t] ? $sqrt(0.5) : SQRT2;
+      rms += eps * gain;
+    end
+    return rms * (GAMMA ** twiddle_count());
+  endfunction
+
+  // output LSB at exponent popcount(fwd) + popcount(inv)
+  function automatic real round_trip_bound(logic [FFT_STAGES-1:0] fwd, logic [FFT_STAGES-1:0] inv);
+    return (GAMMA ** twiddle_count()) * rms_bound(fwd) * $sqrt(real'(N)) / real'(2 ** popcount(inv))
+           + rms_bound(inv);
   endfunction
 
   // ===========================================================================
@@ -102,6 +148,7 @@ module tb_fft;
     sbk_frame_hdr_t hdr;
     bit             drain;
     bit             needs_overflow;
+    bit             forbid_overflow;
     int             in_re[];
     int             in_im[];
     int             expect_re[];
@@ -200,6 +247,40 @@ module tb_fft;
         frame.in_re[pair] = value;
         frame.in_re[pair + N / 2] = value;
       end
+    endfunction
+
+    // forward half of a round trip
+    function fft_frame make_forward();
+      fft_frame frame = new(next_id++);
+      frame.hdr = '0;
+      frame.hdr.tag.ctx = CTX_W'($urandom);
+      frame.hdr.tag.job = JOB_W'($urandom);
+      frame.hdr.block = K_W'($urandom_range(0, K_MAX - 1));
+      frame.hdr.exponent = EXP_W'($urandom_range(0, 40));
+      frame.hdr.kind = FRAME_SIGNAL;
+      frame.hdr.sched = SCHED_FWD_NOMINAL;
+      frame.shape = "round trip forward nominal";
+      frame.forbid_overflow = 1'b1;
+      fill_noise(frame, 4096);
+      frame.predict();
+      return frame;
+    endfunction
+
+    // inverse half: the forward output, natural order
+    function fft_frame make_inverse(fft_frame forward);
+      fft_frame frame = new(next_id++);
+      frame.hdr = forward.out_hdr();
+      frame.hdr.kind = FRAME_INV_D;
+      frame.hdr.inverse = 1'b1;
+      frame.hdr.sched = SCHED_INV_NOMINAL;
+      frame.shape = "round trip inverse nominal";
+      frame.forbid_overflow = 1'b1;
+      for (int e = 0; e < N; e++) begin
+        frame.in_re[e] = forward.got_re[e];
+        frame.in_im[e] = forward.got_im[e];
+      end
+      frame.predict();
+      return frame;
     endfunction
 
     function fft_frame make(int shape_index);
@@ -352,6 +433,10 @@ module tb_fft;
           report($sformatf("frame %0d (%s): overflow %b, expected %b", frame.id, frame.shape,
                            overflow, frame.expect_overflow));
         end
+        if (frame.forbid_overflow && (overflow !== 1'b0 || frame.expect_overflow)) begin
+          report($sformatf("frame %0d (%s): overflow %b, model %b, none allowed", frame.id,
+                           frame.shape, overflow, frame.expect_overflow));
+        end
         if (frame.needs_overflow && !frame.expect_overflow) begin
           report($sformatf("frame %0d (%s): the model raised no overflow", frame.id, frame.shape));
         end
@@ -502,6 +587,41 @@ module tb_fft;
     rst_n <= 1'b1;
   endtask
 
+  // forward, inverse, then rms of y - N x / 2^e
+  task automatic run_round_trip(int index, real bound);
+    fft_frame forward;
+    fft_frame inverse;
+    int       exponent;
+    real      scale;
+    real      sum = 0.0;
+    real      rms;
+
+    forward = generator.make_forward();
+    driver.send(forward);
+    wait_drained(board.received + 1, "round trip forward");
+    inverse = generator.make_inverse(forward);
+    driver.send(inverse);
+    wait_drained(board.received + 1, "round trip inverse");
+
+    exponent = popcount(SCHED_FWD_NOMINAL) + popcount(SCHED_INV_NOMINAL);
+    scale = real'(N) / real'(2 ** exponent);
+    for (int e = 0; e < N; e++) begin
+      real dre;
+      real dim;
+      dre = real'(inverse.got_re[e]) - scale * real'(forward.in_re[e]);
+      dim = real'(inverse.got_im[e]) - scale * real'(forward.in_im[e]);
+      sum += dre * dre + dim * dim;
+    end
+    rms = $sqrt(sum / real'(N));
+    if (rms > worst_rms) worst_rms = rms;
+    $display("round trip %0d: exponent %0d, rms error %0.3f, bound %0.3f output LSB",
+             index, exponent, rms, bound);
+    if (!(rms <= bound)) begin
+      errors++;
+      $error("round trip %0d: rms error %0.3f exceeds bound %0.3f", index, rms, bound);
+    end
+  endtask
+
   task automatic wait_drained(int count, string reason);
     int waited = 0;
     while (board.received < count && waited < WATCHDOG) begin
@@ -521,6 +641,7 @@ module tb_fft;
     void'($value$plusargs("gap=%d", gap_percent));
     void'($value$plusargs("reset_at=%d", reset_frame));
     lone_sum = $test$plusargs("lone_sum");
+    round_trip = $test$plusargs("round_trip");
     if ($value$plusargs("dump=%s", dump_name)) begin
       dump_file = $fopen(dump_name, "w");
       if (dump_file == 0) $fatal(1, "cannot open %s", dump_name);
@@ -541,8 +662,18 @@ module tb_fft;
       monitor.run();
     join_none
 
+    // each round trip is two frames
+    if (round_trip) begin
+      real bound;
+      bound = round_trip_bound(SCHED_FWD_NOMINAL, SCHED_INV_NOMINAL);
+      for (int r = 0; r < frame_total; r++) run_round_trip(r, bound);
+      frame_total *= 2;
+      $display("round trip: %0d frames, worst rms error %0.3f, bound %0.3f output LSB",
+               frame_total / 2, worst_rms, bound);
+    end
+
     // first frame starts in the first cycle after reset
-    for (int f = 0; f < frame_total; f++) begin
+    for (int f = 0; f < frame_total && !round_trip; f++) begin
       fft_frame frame;
       if (lone_sum) frame = generator.make(20 + f % 2);
       else frame = generator.make(f < 8 ? f : 8 + int'($urandom_range(0, 2)));

@@ -5,17 +5,22 @@
 FFT_MODEL        := dv/model/sbk_model.cpp dv/model/sbk_model_dpi.cpp
 FFT_FRAMES       := +frames=16
 
-# $(call fft_numpy_test,SIM_TEST)
+# $(call fft_numpy_test,SIM_TEST,SCRIPT)
 define fft_numpy_test
 TESTS += $(1)_numpy
 
 $(BUILD_DIR)/$(1)_numpy/result: $(BUILD_DIR)/$(1)/result
 	@mkdir -p $$(@D)
-	@if python3 dv/fft/check_fft_numpy.py $(BUILD_DIR)/$(1)/frames.txt > $$(@D)/sim.log 2>&1; then \
+	@if python3 dv/fft/$(or $(2),check_fft_numpy.py) $(BUILD_DIR)/$(1)/frames.txt > $$(@D)/sim.log 2>&1; then \
 	  echo "PASS" > $$@; \
 	else \
 	  echo "FAIL NumPy comparison" > $$@; \
 	fi
+
+.PHONY: test-$(1)_numpy
+test-$(1)_numpy: $(BUILD_DIR)/$(1)_numpy/result
+	@echo "$(1)_numpy: $$$$(cat $$<) ($(BUILD_DIR)/$(1)_numpy/sim.log)"
+	@grep -q '^PASS' $$<
 endef
 
 # =============================================================================
@@ -42,3 +47,13 @@ $(eval $(call sim_test,fft_reset_full_s6,dv/fft/tb_fft.f,tb_fft,6,sbk_fft,$(FFT_
 # =============================================================================
 
 $(eval $(call sim_test,fft_saturate_layout_s8,dv/fft/tb_fft.f,tb_fft,8,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE,+frames=8 +lone_sum))
+
+# =============================================================================
+# Forward then inverse round trip, rms error against its bound
+# =============================================================================
+
+$(eval $(call sim_test,fft_round_trip_layout_s9,dv/fft/tb_fft.f,tb_fft,9,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE,+frames=8 +round_trip +dump=frames.txt))
+$(eval $(call sim_test,fft_round_trip_full_s10,dv/fft/tb_fft.f,tb_fft,10,sbk_fft,$(FFT_MODEL),,+frames=3 +round_trip +dump=frames.txt))
+
+$(eval $(call fft_numpy_test,fft_round_trip_layout_s9,check_round_trip.py))
+$(eval $(call fft_numpy_test,fft_round_trip_full_s10,check_round_trip.py))
