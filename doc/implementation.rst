@@ -154,15 +154,13 @@ size.
    ============================== ============ ============ ===============
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
-   Cells, macros included         513,712      511,692      ``make synth``
-   Registers                      92,734       92,849       ``make synth``
-   Area, um2                      607,020      420,448      ``make synth``
-   Macro area, um2                536,699      349,984      ``make synth``
+   Cells, macros included         520,445      514,662      ``make synth``
+   Registers                      94,276       94,391       ``make synth``
+   Area, um2                      608,076      420,912      ``make synth``
    Macros                         273          221          ``make synth``
-   Setup slack, estimate, ps      +7           \-9          ``make synth``
-   Worst slack, netlist, ps       \-269        \-254        ``make synth``
-   Total negative slack, netlist  \-61,718 ps  \-82,054 ps  ``make synth``
-   Worst crossing slack, ps       +1,397       no crossing  ``make synth``
+   Setup slack, estimate, ps      +20          \-15         ``make synth``
+   Worst slack, netlist, ps       \-135        \-152        ``make synth``
+   Total negative slack, netlist  \-54,372 ps  \-98,664 ps  ``make synth``
    Hold slack                     not run      not run
    Fast corner                    not run      not run
    ============================== ============ ============ ===============
@@ -179,14 +177,14 @@ cells between the launching register and the endpoint.
    ========= ======== ========== ========== ====== =========== =======
    Instance  Cells    Area um2   Logic um2  Macros Worst ps    Depth
    ========= ======== ========== ========== ====== =========== =======
-   u_ingest  6,214    188,682    866        56     +250        18
-   u_wipe    36,397   5,319      5,319      0      \-111       26
-   u_fft     229,716  85,383     30,002     91     \-135       34
-   u_xmul    59,009   229,918    8,391      84     \-126       29
-   u_comb    121,830  88,729     17,249     36     \-270       32
-   u_peak    30,771   4,390      4,390      0      \-27        28
-   u_sched   8,642    1,705      1,211      6      \-46        26
-   u_regs    21,005   2,887      2,887      0      \-192       19
+   u_ingest  6,208    188,679    863        56     +206        21
+   u_wipe    35,669   5,244      5,244      0      \-101       28
+   u_fft     231,695  85,524     30,142     91     \-135       27
+   u_xmul    59,374   229,948    8,421      84     \-135       23
+   u_comb    126,668  89,661     18,181     36     \-54        27
+   u_peak    30,892   4,406      4,406      0      \-48        28
+   u_sched   8,590    1,701      1,206      6      \-93        26
+   u_regs    21,182   2,904      2,904      0      +25         28
    ========= ======== ========== ========== ====== =========== =======
 
 .. table:: Units, offload build (``make synth``)
@@ -194,14 +192,14 @@ cells between the launching register and the endpoint.
    ========= ======== ========== ========== ====== =========== =======
    Instance  Cells    Area um2   Logic um2  Macros Worst ps    Depth
    ========= ======== ========== ========== ====== =========== =======
-   u_ingest  4,713    1,749      649        4      +39         28
-   u_wipe    35,612   5,259      5,259      0      \-110       30
-   u_fft     222,708  84,904     29,523     91     \-136       30
-   u_xmul    60,125   230,047    8,521      84     \-90        31
-   u_comb    126,966  89,379     17,899     36     \-238       27
-   u_peak    30,762   4,385      4,385      0      \-58        32
-   u_sched   9,115    1,778      1,284      6      \-61        25
-   u_regs    21,294   2,918      2,918      0      \-254       19
+   u_ingest  4,704    1,747      647        4      \-9         26
+   u_wipe    35,499   5,241      5,241      0      \-136       21
+   u_fft     223,667  84,856     29,474     91     \-152       29
+   u_xmul    60,194   230,038    8,512      84     \-144       32
+   u_comb    128,512  89,884     18,404     36     \-68        27
+   u_peak    31,047   4,404      4,404      0      \-75        31
+   u_sched   9,284    1,791      1,297      6      \-54        29
+   u_regs    21,342   2,923      2,923      0      +55         29
    ========= ======== ========== ========== ====== =========== =======
 
 4.3 Macros
@@ -231,29 +229,18 @@ The latest register paths of the layout estimate are listed below.
    ======== ========= ====== ================================================
    Build    Slack ps  Depth  From and to
    ======== ========= ====== ================================================
-   Offload  \-9       32     u_xmul/u_feed.u_product.part_high[58] to
-                             u_xmul/u_feed.u_product.sum_high[57]
-   Offload  \-3       32     u_xmul/u_feed.u_product.part_high[58] to
-                             u_xmul/u_feed.u_product.sum_high[58]
-   Offload  +16       31     u_xmul/u_feed.u_product.part_high[58] to
-                             u_xmul/u_feed.u_product.sum_high[56]
-   Offload  +27       28     u_comb/u_stage1.lane_first to
-                             u_comb/u_stage1.g_lane[17].minority_acc[46]
-   Receiver +7        34     u_comb/u_stage2.g_square[3].u_square.magnitude[23] to
-                             u_comb/u_stage2.g_square[3].u_square.products[109]
-   Receiver +23       32     u_comb/u_stage2.g_square[1].u_square.magnitude[0] to
-                             u_comb/u_stage2.g_square[0].u_square.products[43]
-   Receiver +24       30     u_fft/g_stage[1].g_twiddle.u_twiddle.real_mag_q[41] to
-                             u_fft/g_stage[1].g_twiddle.u_twiddle.partial_q[674]
-   Receiver +27       30     u_comb/u_stage2.g_square[1].u_square.magnitude[0] to
-                             u_comb/u_stage2.g_square[2].u_square.products[43]
+   Offload  \-15      30     u_sched/desc to u_sched/issue_carrier
+   Offload  \-4       29     u_xmul/u_feed.u_product.part_low to
+                             u_xmul/u_feed.u_product.sum_low
+   Receiver +20       30     u_xmul/u_feed.u_product.op_c_re to
+                             u_xmul/u_feed.u_product.part_high
+   Receiver +20       25     u_comb/u_stage2.pick_sum to
+                             u_comb/u_stage2.part_pilot
    ======== ========= ====== ================================================
 
-The register paths that come closest to the period are the 11-bit squares
-of the combiner (``u_comb``, magnitude to products) and the sums of high
-partial products in the spectrum multiplier (``u_xmul``, part_high to
-sum_high), each about 30 cells deep. The worst netlist paths are the same
-squares and the APB read path of ``u_regs`` from ``paddr`` to ``prdata``,
-which keeps 70 % of the period after the input delay. The twiddle tables
-of ``u_fft`` are built from logic, and ``u_fft`` holds about 44 % of the
-cells of each build.
+The worst netlist paths are the twiddle multiplies of ``u_fft`` (operand or
+magnitude to partial products, about 30 cells deep), the spectrum
+multiplier and the window write address of ``u_xmul``, the Farrow products
+of ``u_wipe``, and the per-bin carrier sum of ``u_sched``. The twiddle
+tables of ``u_fft`` are built from logic, and ``u_fft`` holds about 44 % of
+the cells of each build.

@@ -130,7 +130,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
-| Timing at 600 MHz | Synthesis meets the clock on the layout estimate in the receiver build and misses it by 9 ps in the offload build. The netlist slack before buffering and sizing is negative in several units (`doc/implementation.rst`) |
+| Timing at 600 MHz | `make synth` meets the clock on the layout estimate in the receiver build (+20 ps) and misses it by 15 ps in the offload build. The netlist slack before buffering and sizing is negative in the FFT, sequencer, wipe, scheduler, peak unit and combiner, down to \-152 ps (`doc/implementation.rst`) |
 | Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
 | `make coverage` fails | Nine cover points were never hit, among them two bins open in the combiner at once and the pilot and dual modes at K = 1. The target runs outside CI |
 | Scheduler queue | Its order and depth are asserted in simulation but not proved. The AXI reader's beat order is proved to 28 cycles only |
