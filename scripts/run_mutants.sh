@@ -132,5 +132,13 @@ done
 
 echo "${count[killed]} killed, ${count[equivalent]} proved equivalent, ${count[waived]} waived," \
      "${count[survived]} survived, ${count[broken]} did not build, ${count[not-run]} not run"
-[[ ${count[survived]} -eq 0 && ${count[broken]} -eq 0 && ${count[not-run]} -eq 0 \
-   && ${count[waived]} -le $waiver_limit ]]
+
+# Waivers past the limit count as failures
+passed=$((count[killed] + count[equivalent] + count[waived]))
+failed=$((count[survived] + count[broken] + count[not-run]))
+if [[ ${count[waived]} -gt $waiver_limit ]]; then
+  passed=$((passed - count[waived] + waiver_limit))
+  failed=$((failed + count[waived] - waiver_limit))
+fi
+echo "mutants: $passed passed, $failed failed"
+[[ $failed -eq 0 ]]

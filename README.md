@@ -84,7 +84,7 @@ Each figure names the make target that measured it.
 
 | Figure                                              | Target   | Result           | Target      |
 |-----------------------------------------------------|----------|------------------|-------------|
-| Per-landing tests                                   | `make test` | 44 passed, 0 failed, 1 known issue | all pass |
+| Per-landing tests, formal proofs included           | `make test` | 63 passed, 0 failed, 1 known issue | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
 | Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,232,847 cycles | pass |
 | Full-size acceptance tests                          | `make acceptance` | 5 passed | all pass |
@@ -108,7 +108,7 @@ make lint elab test mutants
 `make test` prints one line per test and ends with `N passed, M failed`.
 `make acceptance` adds the full-size jobs, and `make synth` synthesizes
 both builds at the full size. On an 8-core machine `make test` took about
-one minute and `make acceptance` about seven. The tools that run each step, their versions
+two minutes, `make mutants` about four and `make acceptance` about seven. The tools that run each step, their versions
 and their commands are in `tools/README.rst`. The test organisation and the
 known-failing convention are described in `doc/verification.rst`.
 
