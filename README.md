@@ -82,8 +82,8 @@ the arithmetic in `doc/datapath.rst` and the unit contracts in
 
 Each figure names the make target that measured it.
 
-| Figure                                              | Target   | Result           | Target      |
-|-----------------------------------------------------|----------|------------------|-------------|
+| Figure | Measured by | Result | Target |
+|--------|-------------|--------|--------|
 | Per-landing tests, formal proofs included           | `make test` | 63 passed, 0 failed, 1 known issue | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
 | Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,232,847 cycles | pass |
@@ -108,8 +108,9 @@ make lint elab test mutants
 `make test` prints one line per test and ends with `N passed, M failed`.
 `make acceptance` adds the full-size jobs, and `make synth` synthesizes
 both builds at the full size. On an 8-core machine `make test` took about
-two minutes, `make mutants` about four and `make acceptance` about seven. The tools that run each step, their versions
-and their commands are in `tools/README.rst`. The test organisation and the
+two minutes, `make mutants` about four and `make acceptance` about seven.
+The tools that run each step, their versions and their commands are in
+`tools/README.rst`. The test organisation and the
 known-failing convention are described in `doc/verification.rst`.
 
 ## Memories
@@ -130,7 +131,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
-| Timing at 600 MHz | `make synth` meets the clock on the layout estimate in the receiver build (+20 ps) and misses it by 15 ps in the offload build. The netlist slack before buffering and sizing is negative in the FFT, sequencer, wipe, scheduler, peak unit and combiner, down to \-152 ps (`doc/implementation.rst`) |
+| Timing at 600 MHz | `make synth` meets the clock on the layout estimate in the receiver build (+20 ps) and misses it by 15 ps in the offload build. The netlist slack before buffering and sizing is negative in the FFT, sequencer, wipe, scheduler, peak unit and combiner, down to -152 ps (`doc/implementation.rst`) |
 | Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
 | `make coverage` fails | Nine cover points were never hit, among them two bins open in the combiner at once and the pilot and dual modes at K = 1. The target runs outside CI |
 | Scheduler queue | Its order and depth are asserted in simulation but not proved. The AXI reader's beat order is proved to 28 cycles only |
