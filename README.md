@@ -92,7 +92,7 @@ Each figure names the make target that measured it.
 | Combiner cycles per phase, dual L5, K = 10          | `make test` (`comb_rate_s4`) | 10.00 | 12 |
 | Hypotheses per phase, dual L5, K = 10               | `make test` (`comb_*`, `model_numpy`) | 76 | 76 |
 | Accesses per phase, L5 pilot, K = 20                | `make test` (`model_numpy`, `comb_*`) | 180 | 180 |
-| Line and branch coverage of the RTL after exclusions | `make coverage` | 99.5 % lines, 97.8 % branches | 90 % |
+| Line and branch coverage of the RTL after exclusions, measured before the last changes to the combiner's squares, the APB read path and the peak unit's job end | `make coverage` | 99.5 % lines, 97.8 % branches | 90 % |
 | Mutants: 29 one-line RTL faults | `make mutants` | 23 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles) | `make test` (`formal_*`) | all pass | all pass |
 | Synthesis, full size, slow corner                   | `make synth` | see `doc/implementation.rst` | 600 MHz |
@@ -133,7 +133,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
 | Timing at 600 MHz | `make synth` meets the clock on the layout estimate in the receiver build (+20 ps) and misses it by 15 ps in the offload build. The netlist slack before buffering and sizing is negative in the FFT, sequencer, wipe, scheduler, peak unit and combiner, down to -152 ps (`doc/implementation.rst`) |
 | Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
-| `make coverage` fails | Nine cover points were never hit, among them two bins open in the combiner at once and the pilot and dual modes at K = 1. The target runs outside CI |
+| `make coverage` fails | In its last run nine cover points were never hit, among them two bins open in the combiner at once, dual mode beyond K = 10 (not a legal setting, so the bin must become an ignored one) and pilot mode at K = 10. The target is not yet part of CI, because its Verilator builds take 10 to 20 minutes |
 | Scheduler queue | Its order and depth are asserted in simulation but not proved. The AXI reader's beat order is proved to 28 cycles only |
 | Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system |
 | Tests run in two-state simulation | The per-landing tests start from a random two-state state. Four-state runs of six top-level tests passed, but are not part of CI |
