@@ -5,9 +5,11 @@ rtl/xmul/sbk_xmul_pkg.sv
 rtl/comb/sbk_comb_pkg.sv
 rtl/if/sbk_apb_if.sv
 rtl/if/sbk_axi_rd_if.sv
+rtl/if/sbk_axi_wr_if.sv
 rtl/if/sbk_block_if.sv
 rtl/if/sbk_capture_if.sv
 rtl/if/sbk_code_if.sv
+rtl/if/sbk_ctx_if.sv
 rtl/if/sbk_error_if.sv
 rtl/if/sbk_fe_if.sv
 rtl/if/sbk_frame_if.sv

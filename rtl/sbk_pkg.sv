@@ -68,6 +68,12 @@ package sbk_pkg;
   localparam int DESC_WORDS      = 16;
   localparam int THRESH_W        = 16;
   localparam int THRESH_FRAC_W   = 4;
+  localparam int BLOCKS_MAX      = 20;                   // full code space
+  localparam int WEIGHT_W        = 4;
+  localparam int TIMEOUT_W       = 24;                   // 1,024-cycle units
+  localparam int TIMEOUT_UNIT    = 1024;
+  localparam int PAGE_W          = 12;                   // AXI window pages
+  localparam int RING_RECORD_BYTES = 4 * RECORD_WORDS;
 
   // ===========================================================================
   // Snapshot store
@@ -130,7 +136,8 @@ package sbk_pkg;
     STATUS_OK        = 4'd0,
     STATUS_ABORTED   = 4'd1,
     STATUS_TIMEOUT   = 4'd2,
-    STATUS_AXI_ERROR = 4'd3
+    STATUS_AXI_ERROR = 4'd3,
+    STATUS_FLUSHED   = 4'd4
   } sbk_status_e;
 
   typedef enum logic [3:0] {
@@ -142,7 +149,8 @@ package sbk_pkg;
     SUBMIT_BAD_CODES   = 4'd5,
     SUBMIT_BAD_SOURCE  = 4'd6,
     SUBMIT_BAD_BINS    = 4'd7,
-    SUBMIT_BAD_RATE    = 4'd8
+    SUBMIT_BAD_RATE    = 4'd8,
+    SUBMIT_BAD_PARTITION = 4'd9
   } sbk_submit_e;
 
   typedef enum logic [1:0] {
@@ -176,7 +184,9 @@ package sbk_pkg;
   typedef struct packed {
     sbk_mode_e                mode;
     logic                     channel;       // single-channel modes, 1 = pilot
-    logic [K_W-1:0]           k;             // blocks per bin, 1 to 20
+    logic [K_W-1:0]           k;             // coherent blocks, 1 to 20
+    logic [K_W-1:0]           blocks;        // full code space, 1 to 20
+    logic                     both;          // full code space, both channels
     logic [3:0]               log2_w;        // window size
     logic [PHASE_W-1:0]       w0;            // window start
     logic [BIN_W-1:0]         bin_count;     // Doppler bins, 1 to 255
@@ -195,6 +205,20 @@ package sbk_pkg;
   } sbk_desc_t;
 
   // ===========================================================================
+  // Context setup, registers to scheduler
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [WEIGHT_W-1:0]           weight;        // 1 to 15, 0 serves as 1
+    logic                          high_priority;
+    logic [TIMEOUT_W-1:0]          timeout;       // 0 = none
+    logic [CODE_SETS-1:0]          code_sets;     // partition
+    logic [1:0]                    slots;         // partition, receiver build
+    logic [AXI_ADDR_W-1:PAGE_W]    window_first;  // partition, offload build
+    logic [AXI_ADDR_W-1:PAGE_W]    window_last;
+  } sbk_ctx_cfg_t;
+
+  // ===========================================================================
   // Slot command, scheduler to sequencer
   // ===========================================================================
 
@@ -205,6 +229,8 @@ package sbk_pkg;
     sbk_mode_e                mode;
     logic                     channel;
     logic [K_W-1:0]           k;
+    logic [K_W-1:0]           blocks;        // full code space
+    logic                     both;          // full code space
     logic [3:0]               log2_w;
     logic [PHASE_W-1:0]       w0;
     logic [CODE_SET_W-1:0]    data_set;

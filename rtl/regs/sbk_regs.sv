@@ -14,6 +14,8 @@ module sbk_regs
            sbk_code_if.regs              code,
            sbk_capture_if.regs           capture,
            sbk_record_if.sink            records,
+           sbk_ctx_if.regs               contexts,
+           sbk_axi_wr_if.master          axi_wr,
     output logic               [CTX-1:0] irq
 );
 
@@ -397,5 +399,45 @@ module sbk_regs
 
   assign records.ready = record_ready;
   assign irq           = irq_status & irq_enable;
+
+  // ===========================================================================
+  // Context setup and rings
+  // ===========================================================================
+
+  // Every context has the default setup and keeps its most recent record in
+  // registers, so no ring write is issued.
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      contexts.cfg[c]               = '0;
+      contexts.cfg[c].weight        = WEIGHT_W'(1);
+      contexts.cfg[c].code_sets     = '1;
+      contexts.cfg[c].slots         = '1;
+      contexts.cfg[c].window_last   = '1;
+    end
+  end
+
+  assign contexts.abort_valid = 1'b0;
+  assign contexts.abort_ctx   = '0;
+  assign contexts.ring_room   = '1;
+  assign contexts.held        = '0;
+
+  assign axi_wr.awvalid       = 1'b0;
+  assign axi_wr.awid          = '0;
+  assign axi_wr.awaddr        = '0;
+  assign axi_wr.awlen         = '0;
+  assign axi_wr.awsize        = '0;
+  assign axi_wr.awburst       = '0;
+  assign axi_wr.awcache       = '0;
+  assign axi_wr.awprot        = '0;
+  assign axi_wr.wvalid        = 1'b0;
+  assign axi_wr.wdata         = '0;
+  assign axi_wr.wstrb         = '0;
+  assign axi_wr.wlast         = 1'b0;
+  assign axi_wr.bready        = 1'b1;
+
+  logic unused_rings;
+  assign unused_rings = ^{contexts.abort_ready, contexts.slot_valid, contexts.slot_ctx,
+                          axi_wr.awready, axi_wr.wready, axi_wr.bvalid, axi_wr.bid,
+                          axi_wr.bresp};
 
 endmodule

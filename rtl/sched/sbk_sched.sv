@@ -14,6 +14,7 @@ module sbk_sched
           sbk_job_if.sched                                jobs,
           sbk_kill_if.source                              kill,
           sbk_error_if.sink                               error,
+          sbk_ctx_if.sched                                contexts,
     input sbk_slot_state_e    [           1:0]            slot_state,
     input logic               [           1:0][CTX_W-1:0] slot_owner,
     input logic                                           slot_joined,
@@ -673,5 +674,19 @@ module sbk_sched
       kill.whole_job <= kill_whole;
     end
   end
+
+  // ===========================================================================
+  // Context setup
+  // ===========================================================================
+
+  // Contexts are served in turn with one job at a time, so weights,
+  // priorities, partitions and timeouts are not yet applied.
+  assign contexts.abort_ready = 1'b0;
+  assign contexts.slot_valid  = slots.valid && slots.ready;
+  assign contexts.slot_ctx    = slots.cmd.tag.ctx;
+
+  logic unused_contexts;
+  assign unused_contexts = ^{contexts.cfg, contexts.abort_valid, contexts.abort_ctx,
+                             contexts.ring_room, contexts.held};
 
 endmodule

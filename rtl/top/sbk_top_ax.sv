@@ -85,6 +85,8 @@ module sbk_top_ax
   sbk_code_if code_bus ();
   sbk_apb_if apb_bus ();
   sbk_axi_rd_if axi_rd_bus ();
+  sbk_axi_wr_if axi_wr_bus ();
+  sbk_ctx_if ctx_bus ();
 
   // ===========================================================================
   // Flat ports
@@ -108,25 +110,26 @@ module sbk_top_ax
   assign axi_rd_bus.rresp   = m_axi_rresp;
   assign axi_rd_bus.rlast   = m_axi_rlast;
 
-  // Result rings move to the write channels in a later release
-  assign m_axi_awvalid      = 1'b0;
-  assign m_axi_awid         = '0;
-  assign m_axi_awaddr       = '0;
-  assign m_axi_awlen        = '0;
-  assign m_axi_awsize       = '0;
-  assign m_axi_awburst      = '0;
-  assign m_axi_awlock       = 1'b0;
-  assign m_axi_awcache      = '0;
-  assign m_axi_awprot       = '0;
-  assign m_axi_awqos        = '0;
-  assign m_axi_wvalid       = 1'b0;
-  assign m_axi_wdata        = '0;
-  assign m_axi_wstrb        = '0;
-  assign m_axi_wlast        = 1'b0;
-  assign m_axi_bready       = 1'b1;
-
-  logic unused_write;
-  assign unused_write        = ^{m_axi_awready, m_axi_wready, m_axi_bvalid, m_axi_bid, m_axi_bresp};
+  assign m_axi_awvalid       = axi_wr_bus.awvalid;
+  assign axi_wr_bus.awready  = m_axi_awready;
+  assign m_axi_awid          = axi_wr_bus.awid;
+  assign m_axi_awaddr        = axi_wr_bus.awaddr;
+  assign m_axi_awlen         = axi_wr_bus.awlen;
+  assign m_axi_awsize        = axi_wr_bus.awsize;
+  assign m_axi_awburst       = axi_wr_bus.awburst;
+  assign m_axi_awlock        = 1'b0;
+  assign m_axi_awcache       = axi_wr_bus.awcache;
+  assign m_axi_awprot        = axi_wr_bus.awprot;
+  assign m_axi_awqos         = 4'd0;
+  assign m_axi_wvalid        = axi_wr_bus.wvalid;
+  assign axi_wr_bus.wready   = m_axi_wready;
+  assign m_axi_wdata         = axi_wr_bus.wdata;
+  assign m_axi_wstrb         = axi_wr_bus.wstrb;
+  assign m_axi_wlast         = axi_wr_bus.wlast;
+  assign axi_wr_bus.bvalid   = m_axi_bvalid;
+  assign m_axi_bready        = axi_wr_bus.bready;
+  assign axi_wr_bus.bid      = m_axi_bid;
+  assign axi_wr_bus.bresp    = m_axi_bresp;
 
   assign apb_bus.psel        = psel;
   assign apb_bus.penable     = penable;
@@ -230,6 +233,7 @@ module sbk_top_ax
       .jobs       (job_bus),
       .kill       (kill_bus),
       .error      (error_bus),
+      .contexts   (ctx_bus),
       .slot_state (capture_bus.state),
       .slot_owner (capture_bus.owner),
       .slot_joined(capture_bus.joined),
@@ -249,8 +253,10 @@ module sbk_top_ax
       .submit (submit_bus),
       .code   (code_bus),
       .capture(capture_bus),
-      .records(record_bus),
-      .irq    (irq)
+      .records (record_bus),
+      .contexts(ctx_bus),
+      .axi_wr  (axi_wr_bus),
+      .irq     (irq)
   );
 
 endmodule

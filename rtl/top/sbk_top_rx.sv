@@ -46,6 +46,8 @@ module sbk_top_rx
   sbk_submit_if submit_bus ();
   sbk_code_if code_bus ();
   sbk_apb_if apb_bus ();
+  sbk_ctx_if ctx_bus ();
+  sbk_axi_wr_if axi_wr_bus ();
 
   // ===========================================================================
   // Flat ports
@@ -69,6 +71,20 @@ module sbk_top_rx
   // The slot store reports no read errors
   assign error_bus.valid = 1'b0;
   assign error_bus.tag   = '0;
+
+  // Rings stay on chip, so the write channels have no slave
+  assign axi_wr_bus.awready = 1'b0;
+  assign axi_wr_bus.wready  = 1'b0;
+  assign axi_wr_bus.bvalid  = 1'b0;
+  assign axi_wr_bus.bid     = '0;
+  assign axi_wr_bus.bresp   = '0;
+
+  logic unused_write;
+  assign unused_write = ^{axi_wr_bus.awvalid, axi_wr_bus.awid, axi_wr_bus.awaddr,
+                          axi_wr_bus.awlen, axi_wr_bus.awsize, axi_wr_bus.awburst,
+                          axi_wr_bus.awcache, axi_wr_bus.awprot, axi_wr_bus.wvalid,
+                          axi_wr_bus.wdata, axi_wr_bus.wstrb, axi_wr_bus.wlast,
+                          axi_wr_bus.bready};
 
   // ===========================================================================
   // Datapath
@@ -145,6 +161,7 @@ module sbk_top_rx
       .jobs       (job_bus),
       .kill       (kill_bus),
       .error      (error_bus),
+      .contexts   (ctx_bus),
       .slot_state (capture_bus.state),
       .slot_owner (capture_bus.owner),
       .slot_joined(capture_bus.joined),
@@ -164,8 +181,10 @@ module sbk_top_rx
       .submit (submit_bus),
       .code   (code_bus),
       .capture(capture_bus),
-      .records(record_bus),
-      .irq    (irq)
+      .records (record_bus),
+      .contexts(ctx_bus),
+      .axi_wr  (axi_wr_bus),
+      .irq     (irq)
   );
 
 endmodule
