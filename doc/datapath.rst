@@ -253,7 +253,12 @@ ascending ``bitrev_S(n)``, and so do the combiner's results.
 
 Block ``k`` of the data channel is plane ``k`` and block ``k`` of the
 pilot channel is plane ``10 + k`` in dual mode. In single-channel modes
-block ``k`` is plane ``k``. A bin's plane exponents are ``e_p``, and
+block ``k`` is plane ``k``. The channel of a single-channel mode is the
+pilot channel in pilot mode, the data channel in data mode, and the one
+named by the descriptor's channel bit in exhaustive and full-code-space
+modes. A data-channel frame uses the data code set and the product ``D`` of
+section 6.2, a pilot-channel frame the pilot code set and the product
+``P``. A bin's plane exponents are ``e_p``, and
 ``E = max e_p`` over the planes the mode uses.
 
 8.2 Alignment
@@ -328,17 +333,24 @@ and ties keep the lowest hypothesis index.
 8.8 Combination word
 --------------------
 
+The combination word of a phase result identifies the winning hypothesis
+as listed below. Bits that the table does not name are zero.
+
 .. table:: Combination word
 
-   ======== ===========================================================
-   Bits     Content
-   ======== ===========================================================
-   15:0     Pilot alignment ``q``
-   16       1 when ``a = -1`` (dual mode)
-   17       1 when ``b = -1`` (dual mode); equals bit 16 when ``q`` does
-            not cross
-   31:18    Zero
-   ======== ===========================================================
+   =========== ======== ====================================================
+   Mode        Bits     Content
+   =========== ======== ====================================================
+   Dual        15:0     Pilot alignment ``q``
+   Dual        16       1 when ``a = -1``
+   Dual        17       1 when ``b = -1``, equal to bit 16 when ``q`` does
+                        not cross
+   Pilot       15:0     Pilot alignment ``q``
+   Data        15:0     Data alignment ``d``
+   Data        17       1 for the hypothesis ``D1(d) - D2(d)``
+   Exhaustive  8:0      Sign pattern ``h`` of section 8.11
+   Full space  31:0     Zero
+   =========== ======== ====================================================
 
 8.9 Counts
 ----------
@@ -346,16 +358,47 @@ and ties keep the lowest hypothesis index.
 Each phase of a bin adds its hypothesis count and its access count. An
 access is one operand read into an accumulation lane.
 
-.. table:: Access count per phase
+.. table:: Counts per phase
 
-   ====== ===============================================
-   Mode   Accesses
-   ====== ===============================================
-   Dual   ``K + sum over q of minority(q) + N_d K``
-   Pilot  ``K + sum over q of minority(q)``
-   ====== ===============================================
+   =========== ============================== ===================================
+   Mode        Hypotheses                     Accesses
+   =========== ============================== ===================================
+   Dual        ``2 H (N_d + K - 1)``          ``K + sum over q of minority(q) +
+                                              N_d K``
+   Pilot       ``N_p``                        ``K + sum over q of minority(q)``
+   Data        ``N_d + K - 1``                ``N_d K``
+   Exhaustive  ``2^(K-1)``                    ``K``
+   =========== ============================== ===================================
 
-The L5 pilot code at ``K = 20`` gives 180 accesses in pilot mode.
+The L5 pilot code at ``K = 20`` gives 180 accesses in pilot mode. The
+counts of the full-code-space mode are given in section 13.
+
+8.10 Data mode
+--------------
+
+Data mode needs ``1 <= K <= min(N_d, 20)`` and uses the data channel only,
+with ``D_k`` in plane ``k``. For data alignment ``d`` (``0 <= d < N_d``),
+``D1(d)`` and ``D2(d)`` are the sums of section 8.5. Alignment ``d`` crosses
+a symbol boundary when ``d + K - 1 >= N_d``. Its hypotheses, in index
+order, are ``S = D1(d) + D2(d)`` and, only when it crosses, ``S = D1(d) -
+D2(d)``, with ``d`` the outer count. A phase therefore has ``N_d + K - 1``
+hypotheses. The overall sign of a navigation bit is not searched, because
+the statistic cannot tell it.
+
+8.11 Exhaustive mode
+--------------------
+
+Exhaustive mode needs ``1 <= K <= 10`` and uses one channel, with ``R_k``
+in plane ``k``. Hypothesis ``h`` (``0 <= h < 2^(K-1)``) fixes the sign of
+``R_0`` at +1 and gives ``R_k`` for ``k >= 1`` the sign -1 when bit ``k - 1``
+of ``h`` is 1::
+
+    S(h) = R_0 + sum over 1 <= k < K of (1 - 2 h[k-1]) R_k
+
+The combiner evaluates the ``2^(K-1)`` sums with the modified fast
+Walsh-Hadamard transform of Algorithm 1 of "Fast M-Sequence Transform and
+Secondary Code Constraints for Composite GNSS Signal Acquisition". The sums
+are exact, so the order of evaluation does not change any result.
 
 9. Float Format
 ===============
@@ -430,3 +473,66 @@ schedule on its signal and inverse frames. Bins commit in index order, so
 a discarded bin runs again before any later bin of its job commits. A bin
 run with the safe schedule always commits. The noise pass is retried in the
 same way. The record counts every discard.
+
+13. Full Code Space
+===================
+
+13.1 Jobs
+---------
+
+The full-code-space mode searches every code phase (``W = N_P`` and ``w0 =
+0``, whatever the descriptor holds) and sums ``B`` blocks non-coherently,
+with ``1 <= B <= 20``. With ``K = 1`` it uses one channel, or both channels
+when the descriptor's both bit is set. With ``K = 2`` it uses one channel,
+and ``B`` must be even. A frame is one inverse frame of one block and
+channel, in the order of section 2.2 of the unit specification, with ``R``
+its lags below ``N_P`` and ``e`` its exponent.
+
+13.2 Terms
+----------
+
+Every lag ``n < N_P`` gets one term per frame with ``K = 1`` and one per
+block pair with ``K = 2``:
+
+.. table:: Full-code-space terms
+
+   ======== ===================================================== ============ ======
+   ``K``    Term ``v``                                            Exponent     ``G``
+   ======== ===================================================== ============ ======
+   1        ``R_re^2 + R_im^2``                                   ``t = 2e``   5
+   2        ``max(|A_0 + A_1|^2, |A_0 - A_1|^2)`` for blocks      ``t = 2E``   7
+            ``2m`` and ``2m + 1``
+   ======== ===================================================== ============ ======
+
+``A_0`` and ``A_1`` are the two blocks' lags aligned to ``E = max(e_0, e_1)``
+by section 8.2, and the term is added when the pair's second block is
+written.
+
+13.3 Running sum
+----------------
+
+Each lag keeps an unsigned 36-bit mantissa ``M[n]``, and the bin keeps one
+running exponent ``X``, so a sum is worth ``M[n] 2^X``. Before the bin's
+first term ``M[n] = 0``. For every frame that adds terms, with the terms'
+exponent ``t``::
+
+    X' = t + G                                   first term of the bin
+    X' = max(X, t + G)                           otherwise
+    d  = X' - X
+    c  = X' - t
+    M[n] = ((M[n] + 2^(d-1)) >>> d) when d > 0, else M[n]
+    M[n] = M[n] + ((v + 2^(c-1)) >>> c)
+    X  = X'
+
+A shift ``d`` of 36 or more makes ``M[n]`` zero. ``c >= G`` keeps every
+added value below ``2^30 + 2``, so 40 terms never overflow 36 bits.
+
+13.4 Results
+------------
+
+After the bin's last frame the statistic of lag ``n`` is ``F(M[n], X)``
+(section 9), with combination word 0. Results leave in the order of section
+7 with ``W = N_P``, so phase ``n`` has window index ``n``. Each phase adds
+``B`` hypotheses with ``K = 1`` and ``B / 2`` with ``K = 2``, and one access
+per operand read: ``B``, or ``2B`` with both channels.
+

@@ -65,8 +65,8 @@ The receiver build adds the front-end clock domain.
 The offload build adds a full AXI4 master. Every read uses ARID 0, INCR
 bursts of 16 beats of 16 bytes (ARLEN 15, ARSIZE 4), 256-byte aligned. At
 most 16 bursts are outstanding, and RREADY stays high while the core is out
-of reset. The write channels carry result rings in a later release and
-stay idle in this one.
+of reset. The write channels carry the result rings of section 2.5, one
+burst of 8 beats of 16 bytes per record with AWID 0.
 
 .. table:: Offload ports
 
@@ -187,32 +187,108 @@ Each context ``c`` has a block at ``0x100 + 0x100 c``.
    0x40         SUBMIT          WO    Any write submits the staged descriptor
    0x44         SUBMIT_STATUS   RO    [3:0] status of the last submission,
                                       [15:8] job number of the last accepted
-   0x48         QUEUE           RO    [2:0] allocated entries, [4] running
+   0x48         QUEUE           RO    [2:0] allocated entries, [4] running,
+                                      [5] held by a ring error
+   0x4C         ABORT           WO    Any write aborts the running job and
+                                      flushes the queue
+   0x50         SETUP           RW    [3:0] weight, reset 1, 0 serves as 1,
+                                      [8] high priority, reset 0
    0x54         RECORD_COUNT    RO    Records written for the context
-   0x80 - 0xFC  RECORD0 - 31    RO    The context's most recent record
+   0x58         TIMEOUT         RW    [23:0] job timeout in units of 1,024
+                                      core cycles, 0 for none, reset 0
+   0x5C         CODE_PART       RW    [15:0] code sets of the partition,
+                                      reset 0xFFFF
+   0x60         SLOT_PART       RW    [1:0] snapshot slots of the partition
+                                      (receiver build), reset 0x3
+   0x64         WINDOW_FIRST    RW    [27:0] first 4 KB page of the
+                                      partition's AXI window (address bits
+                                      39:12, offload build), reset 0
+   0x68         WINDOW_LAST     RW    [27:0] last 4 KB page of the window,
+                                      reset 0xFFFFFFF
+   0x6C         RING_BASE_LO    RW    Ring base address [31:7] in bits 31:7
+                                      (offload build)
+   0x70         RING_BASE_HI    RW    [7:0] ring base address [39:32]
+   0x74         RING_SIZE       RW    [3:0] log2 of the ring's entries
+   0x78         RING_HEAD       RO    [15:0] records written, modulo 2^16
+   0x7C         RING_TAIL       RW    [15:0] records read by software,
+                                      modulo 2^16
+   0x80         RING_ERROR      W1C   [0] a ring write failed, [15:8] its
+                                      job number
+   0x84         SLOT_COUNT      RO    Slots served
+   0x88         BIN_COUNT       RO    Bins committed
+   0x8C         HYPOTHESES      RO    Hypotheses of committed bins
+   0x90         ACCESSES        RO    Accesses of committed bins
    ============ =============== ===== ========================================
 
-A refused submission completes with PSLVERR and is not queued. Job numbers
-count accepted jobs of the context from 0, modulo 256.
+Setup, timeout and partition registers may be written at any time. A
+partition is checked at submission only, and a new weight or priority
+applies from the next slot decision. The counters wrap modulo 2^32 and
+are cleared by the core reset only.
+
+2.5 Result rings
+----------------
+
+Every record is written to the context's result ring, one 128-byte entry
+of 32 words per record, in the order of section 4. The ring holds
+``2^RING_SIZE`` entries, and record ``r`` of the context goes to entry
+``r mod 2^RING_SIZE``. RING_HEAD counts the records written and RING_TAIL
+the records that software has read, so the ring holds ``RING_HEAD -
+RING_TAIL`` records modulo 2^16, and it is full when that equals its size.
+In the offload build entry ``e`` lies at byte address ``RING_BASE + 128 e``
+and is written as one AXI4 burst of 8 beats. In the receiver build the
+rings are on chip and hold at most 8 entries (RING_SIZE above 3 serves as
+3), and word ``w`` of entry ``e`` of context ``c`` reads at ``0x1000 +
+0x400 c + 0x80 e + 4 w``.
+
+RING_HEAD advances when the entry is completely written, which in the
+offload build is its write response. The context's interrupt status bit is
+set at the same time. A context whose ring is full keeps its next record
+and gets no slot until software advances RING_TAIL, and the other contexts
+go on. A write response with an error latches the job number in
+RING_ERROR, frees the queue entry, sets the interrupt status bit and holds
+the context, which gets no slot until software clears RING_ERROR, while
+RING_HEAD does not advance.
+
+2.6 Scheduling
+--------------
+
+Contexts share the datapath in slots, where a slot is the noise pass of a
+job or one Doppler bin. At every slot boundary a context with the high
+priority bit and a job ready is served first, contexts taken in turn among
+several. The other contexts share slots by deficit round robin: a context
+receives its weight in slot credits when its turn comes, spends one credit
+per slot and keeps the turn while it has credits and a job, and loses its
+credits when its queue empties. A held context, or one whose ring is
+full, is skipped and keeps its credits.
+
+Abort ends the running job of the context with ABORTED and writes one
+FLUSHED record for every entry behind it, in queue order. A timeout ends
+the job with TIMEOUT when more than ``1024 TIMEOUT`` core cycles have
+passed since its first slot was issued. The ended job's tag is broadcast
+to every unit, which drops its work at frame granularity, so the other
+contexts' records do not change.
 
 .. table:: Submission status
 
-   ===== ============ ===================================================
-   Code  Name         Cause
-   ===== ============ ===================================================
+   ===== ============== =================================================
+   Code  Name           Cause
+   ===== ============== =================================================
    0     ACCEPTED
-   1     QUEUE_FULL   Four entries are allocated
-   2     BAD_MODE     Mode other than dual or pilot
-   3     BAD_K        K outside the mode's range, or N_p not a multiple
-                      of N_d in dual mode
-   4     BAD_WINDOW   log2 W outside 6 to the build's maximum
-   5     BAD_CODES    A named code set has a secondary length of 0 or
-                      above 100
-   6     BAD_SOURCE   The snapshot is too short, or a receiver slot is not
-                      valid or not owned by the context
-   7     BAD_BINS     Zero bins
-   8     BAD_RATE     A rate word outside ``[2^30, 2^31)``
-   ===== ============ ===================================================
+   1     QUEUE_FULL     Four entries are allocated
+   2     BAD_MODE       Mode above 4
+   3     BAD_K          K or B outside the mode's range (section 3.1)
+   4     BAD_WINDOW     log2 W outside 6 to the build's maximum, except in
+                        the full-code-space mode
+   5     BAD_CODES      A named code set has a secondary length of 0 or
+                        above 100
+   6     BAD_SOURCE     The snapshot is too short, or a receiver slot is
+                        not valid or not owned by the context
+   7     BAD_BINS       Zero bins
+   8     BAD_RATE       A rate word outside ``[2^30, 2^31)``
+   9     BAD_PARTITION  A named code set, a named slot (receiver build) or
+                        a snapshot byte (offload build) lies outside the
+                        context's partition
+   ===== ============== =================================================
 
 Checks are made in the order of the table, and the first failing one is
 reported.
@@ -227,8 +303,9 @@ A job descriptor is 16 words. Words 12 to 15 are reserved and ignored.
    ====== ====================================================================
    Word   Fields
    ====== ====================================================================
-   0      [2:0] mode (0 dual, 1 pilot), [3] channel, [8:4] K, [12:9] log2 W,
-          [23:16] bin count
+   0      [2:0] mode, [3] channel, [8:4] K, [12:9] log2 W, [23:16] bin count,
+          [28:24] blocks B (full code space), [29] both channels (full code
+          space)
    1      [3:0] data code set, [7:4] pilot code set, [11:8] noise code set,
           [13:12] source (0 slot 0, 1 slot 1, 2 joined; receiver build)
    2      [13:0] window start w0, taken modulo N_P
@@ -242,6 +319,34 @@ A job descriptor is 16 words. Words 12 to 15 are reserved and ignored.
    10     Snapshot base address [31:0] (offload build)
    11     [7:0] snapshot base address [39:32]
    ====== ====================================================================
+
+3.1 Modes
+---------
+
+The mode field selects the combiner mode of the datapath specification.
+The limits of each mode, the channel it uses and the code sets it names
+are listed below. ``N_d`` and ``N_p`` are the secondary lengths of the
+data and pilot code sets, and a set is named when the mode uses it.
+
+.. table:: Modes
+
+   ===== ============ ===================================== ============== ======================
+   Code  Mode         Limits                                Channel        Named code sets
+   ===== ============ ===================================== ============== ======================
+   0     Dual         ``1 <= K <= min(N_d, 10)``, ``N_p``   Both           Data, pilot, noise
+                      a multiple of ``N_d``
+   1     Pilot        ``1 <= K <= 20``                      Pilot          Pilot, noise
+   2     Data         ``1 <= K <= min(N_d, 20)``            Data           Data, noise
+   3     Exhaustive   ``1 <= K <= 10``                      Channel bit    That channel's, noise
+   4     Full code    ``K = 1`` with ``1 <= B <= 20``, or   Channel bit,   The channels', noise
+         space        ``K = 2`` with an even ``B`` up to    or both with
+                      20. Both channels only with ``K = 1`` ``K = 1``
+   ===== ============ ===================================== ============== ======================
+
+The channel bit is 0 for the data channel and 1 for the pilot channel.
+Fields that a mode does not use are ignored. A job's block count is ``K``,
+or ``B`` in the full-code-space mode, and the snapshot check below uses it
+in place of ``K``.
 
 In the receiver build the snapshot length is ``SLOT_SAMPLES`` for one slot
 and twice that for a joined snapshot. A snapshot is long enough when::
@@ -286,21 +391,19 @@ are zero.
    Code  Name       Meaning
    ===== ========== ======================================================
    0     OK         Every bin committed
+   1     ABORTED    Software aborted the job while it ran. Bins below the
+                    failing bin are committed and reported, and word 1
+                    names the first bin that did not commit
+   2     TIMEOUT    The job ran longer than its context's timeout, and is
+                    reported as for ABORTED
    3     AXI_ERROR  A read of the snapshot failed. Bins below the failing
                     bin are committed and reported, and word 1 names the
                     failing bin. A failure in the noise pass ends the job
                     with no bin committed.
+   4     FLUSHED    The job was still queued when software aborted the
+                    context. Words 1 to 31 are zero
    ===== ========== ======================================================
 
-The named code sets of a job are its data, pilot and noise sets in dual
-mode, and its pilot and noise sets in pilot mode.
-
-Result rings replace the record registers in a later release. A ring write
-that ends with an error response cannot report itself through the same
-ring, so the engine then latches the job number and the error in a status
-register of the context, frees the queue entry, raises the context's
-interrupt and serves the context no further slot until software clears the
-error.
 
 5. Resets
 =========
