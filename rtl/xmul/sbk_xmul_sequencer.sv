@@ -330,6 +330,9 @@ module sbk_xmul_sequencer
   assign slots.ready = rst_n && !kill.valid && !launch && (accept_any || accept_same);
   assign accept = slots.valid && slots.ready;
 
+  assign slots.busy    = entry[0].valid;
+  assign slots.waiting = entry[1].valid;
+
   // ===========================================================================
   // Block commands
   // ===========================================================================
