@@ -493,6 +493,15 @@ module sbk_peak
     for (int p = 0; p < PEAKS; p++) begin
       if (kept_valid[end_ctx][p]) record_next.peaks[p] = kept_list[end_ctx][p];
     end
+
+    // A flushed job never started, so the context's state belongs to the
+    // job before it.
+    if (jobs.end_status == STATUS_FLUSHED) begin
+      record_next = '0;
+      record_next.ctx = end_ctx;
+      record_next.job = jobs.end_tag.job;
+      record_next.status = jobs.end_status;
+    end
   end
 
   always_ff @(posedge clk) begin
