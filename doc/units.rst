@@ -36,13 +36,20 @@ instances of ``sbk_clock_gate`` and synchronizers of ``sbk_sync``.
 
 A slot is one Doppler bin of one job, or the job's noise pass. The
 scheduler issues a job's slots in order: the noise pass, then bins 0 to
-``B - 1``. It issues a slot command as soon as the sequencer accepts it,
-and the sequencer accepts the next command when it can start that slot's
-first frame. Each command carries the bin's carrier word ``f0 + b df`` and
-rate word ``r0 + b dr``, formed by one addition per bin. ``new_job`` is set
-on the first bin command after a noise pass or after another job's slot,
-and the sequencer then transforms the job's replicas before that bin's
-first inverse frame.
+``B - 1``, and slots of different jobs may alternate. The sequencer
+accepts a bin of the job it is running once the running bin's forward
+frames are issued, and any other command only when it holds no slot. It
+reports ``busy`` while a slot issues frames and ``waiting`` while a second,
+speculative slot waits behind it. The scheduler offers a bin of the running
+job only while no slot waits, and any other command only while the
+sequencer is not busy, so an offered command is taken at the next slot
+boundary. Each command carries the bin's carrier word ``f0 + b df`` and
+rate word ``r0 + b dr``, formed by one addition per bin.
+
+``new_job`` is set on a bin command unless the last command taken was a bin
+of the same job that no kill has hit since. The sequencer then transforms
+the job's replicas before that bin's first inverse frame, so a bin never
+depends on the slots of other jobs that ran before it.
 
 2.2 Frame order
 ---------------
@@ -185,6 +192,12 @@ flag, because frames are atomic. Commands accepted after the pulse are
 unaffected. A killed bin counts as read in both interlocks from the pulse
 onward, and the combiner and peak unit drop its results.
 
+The peak unit keeps the last kill of each context as a filter for results
+still on their way. A kill with bin 255 names no work and only replaces
+that filter. The scheduler sends one right after it kills a speculative
+bin for a priority job, because that bin has produced no result and will
+run again later under the same tag.
+
 5. Combiner
 ===========
 
@@ -215,10 +228,21 @@ record.
 
 Each context has a queue of four descriptors. An entry is allocated at
 submission and freed when its record has been accepted by the registers.
-The scheduler serves one job at a time, taking contexts in turn. On a
-discard it kills the job's later bins, issues the discarded slot again
-with the safe schedule, and then the later bins. After the last bin
-commits it ends the job.
+A job engine per context holds the descriptor of the context's running job,
+its next slot, its committed bins and its timeout, so the slots of up to
+four jobs alternate under the rules of the interface specification. One
+job begins at a time: its descriptor is read from the queue and the peak
+unit receives the job start. Bins commit in index order within a job. On
+a discard the engine kills the job's later bins, issues the discarded slot
+again with the safe schedule, and then the later bins. A command of the
+context that was offered before the kill and taken after it is killed
+again. After the last bin commits the engine ends the job.
+
+A priority job that becomes ready while a speculative bin of another
+context waits in the sequencer kills that bin at once and gives back its
+credit. The bin runs again with the context's next slot. The job ends of
+all contexts and the flushed entries share the one end port of the peak
+unit, and a context has at most one record in flight.
 
 8. Registers
 ============

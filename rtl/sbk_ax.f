@@ -64,5 +64,6 @@ rtl/peak/sbk_peak_insert.sv
 rtl/peak/sbk_peak_threshold.sv
 rtl/sched/sbk_sched.sv
 rtl/sched/sbk_sched_check.sv
+rtl/sched/sbk_sched_job.sv
 rtl/regs/sbk_regs.sv
 rtl/top/sbk_top_ax.sv

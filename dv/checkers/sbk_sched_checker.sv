@@ -1,5 +1,5 @@
 // =============================================================================
-// sbk_sched_checker.sv : assertions on queues, slot commands and jobs
+// sbk_sched_checker.sv : assertions on queues, slots, credits and jobs
 // =============================================================================
 
 module sbk_sched_checker
@@ -23,11 +23,19 @@ module sbk_sched_checker
     input logic                           end_valid,
     input logic                           end_ready,
     input sbk_tag_t                       end_tag,
+    input sbk_status_e                    end_status,
     input logic                           done_valid,
     input logic          [CTX_W-1:0]      done_ctx,
     input logic                           kill_valid,
     input logic          [CTX_W-1:0]      kill_ctx,
-    input logic          [JOB_W-1:0]      kill_job
+    input logic          [JOB_W-1:0]      kill_job,
+    input logic                           seq_busy,
+    input logic                           seq_waiting,
+    input logic                           load,
+    input logic          [CTX_W-1:0]      pick,
+    input logic          [  CTX-1:0]      eligible,
+    input sbk_ctx_cfg_t  [  CTX-1:0]      cfg,
+    input logic          [  CTX-1:0][WEIGHT_W:0] credits
 );
 
   logic start_fire;
@@ -143,34 +151,37 @@ module sbk_sched_checker
   else $error("sbk_sched: job number %0d, expected %0d", submit_job, accepted[submit_ctx]);
 
   // ===========================================================================
-  // Job life
+  // Job life, per context
   // ===========================================================================
 
-  logic                        job_running;
-  logic [CTX_W-1:0]            job_ctx;
-  logic [JOB_W-1:0]            job_number;
-  logic [  CTX-1:0][JOB_W-1:0] started;
+  logic [CTX-1:0]            job_running;
+  logic [CTX-1:0][JOB_W-1:0] job_number;
+  logic [CTX-1:0][JOB_W-1:0] started;
+  logic [CTX-1:0][JOB_W-1:0] ended;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_running <= 1'b0;
-      job_ctx     <= '0;
+      job_running <= '0;
       job_number  <= '0;
       started     <= '0;
+      ended       <= '0;
     end else begin
-      if (end_fire) job_running <= 1'b0;
+      if (end_fire) begin
+        ended[end_tag.ctx] <= ended[end_tag.ctx] + JOB_W'(1);
+        if (end_status != STATUS_FLUSHED) job_running[end_tag.ctx] <= 1'b0;
+        else started[end_tag.ctx] <= started[end_tag.ctx] + JOB_W'(1);
+      end
       if (start_fire) begin
-        job_running            <= 1'b1;
-        job_ctx                <= start_tag.ctx;
-        job_number             <= start_tag.job;
-        started[start_tag.ctx] <= started[start_tag.ctx] + JOB_W'(1);
+        job_running[start_tag.ctx] <= 1'b1;
+        job_number[start_tag.ctx]  <= start_tag.job;
+        started[start_tag.ctx]     <= started[start_tag.ctx] + JOB_W'(1);
       end
     end
   end
 
   assert_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> !job_running)
-  else $error("sbk_sched: job started while another runs");
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> !job_running[start_tag.ctx])
+  else $error("sbk_sched: context %0d started a job while another runs", start_tag.ctx);
 
   assert_start_order :
   assert property (
@@ -182,20 +193,30 @@ module sbk_sched_checker
         "sbk_sched: context %0d started job %0d out of queue order", start_tag.ctx, start_tag.job
     );
 
-  assert_end_once :
+  // Every accepted job ends exactly once, in queue order, started or flushed
+  assert_end_order :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    end_fire |-> job_running && end_tag.ctx == job_ctx && end_tag.job == job_number
+    end_fire |-> end_tag.job == ended[end_tag.ctx] && ended[end_tag.ctx] != accepted[end_tag.ctx]
   )
-  else $error("sbk_sched: job end without a matching start");
+  else $error("sbk_sched: context %0d ended job %0d out of queue order", end_tag.ctx, end_tag.job);
+
+  assert_end_running :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    end_fire |-> (end_status == STATUS_FLUSHED) ? !job_running[end_tag.ctx] &&
+                                                  !(start_valid && start_tag.ctx == end_tag.ctx)
+                                                : job_running[end_tag.ctx] &&
+                                                  end_tag.job == job_number[end_tag.ctx]
+  )
+  else $error("sbk_sched: job end of context %0d without a matching start", end_tag.ctx);
 
   assert_slot_job :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    slot_valid |-> job_running && slot_cmd.tag.ctx == job_ctx &&
-                   slot_cmd.tag.job == job_number
+    slot_valid |-> job_running[slot_cmd.tag.ctx] && slot_cmd.tag.job == job_number[slot_cmd.tag.ctx]
   )
-  else $error("sbk_sched: slot command outside the running job");
+  else $error("sbk_sched: slot command outside a running job");
 
   assert_noise_command :
   assert property (
@@ -208,9 +229,53 @@ module sbk_sched_checker
   assert_kill_job :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    kill_valid |-> job_running && kill_ctx == job_ctx && kill_job == job_number
+    kill_valid |-> job_running[kill_ctx] && kill_job == job_number[kill_ctx]
   )
-  else $error("sbk_sched: kill outside the running job");
+  else $error("sbk_sched: kill outside a running job");
+
+  // ===========================================================================
+  // Slot decisions
+  // ===========================================================================
+
+  // One decision per boundary: an offer never replaces another, a bin of the
+  // running job is offered only while no slot waits, and any other command
+  // only to an empty sequencer.
+  assert_one_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !slot_valid && !seq_waiting)
+  else $error("sbk_sched: slot offered over another");
+
+  assert_switch_empty :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    slot_valid && slot_ready && (slot_cmd.new_job || slot_cmd.tag.noise) |-> !seq_busy
+  )
+  else $error("sbk_sched: new job given to a busy sequencer");
+
+  logic priority_ready;
+
+  always_comb begin
+    priority_ready = 1'b0;
+    for (int c = 0; c < CTX; c++) priority_ready |= eligible[c] && cfg[c].high_priority;
+  end
+
+  assert_priority_first :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    load && priority_ready |-> cfg[pick].high_priority
+  )
+  else $error("sbk_sched: context %0d served before a priority context", pick);
+
+  assert_pick_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> eligible[pick])
+  else $error("sbk_sched: context %0d served while held, full or without a slot", pick);
+
+  for (genvar c = 0; c < CTX; c++) begin : g_credits
+    assert_credits_bounded :
+    assert property (
+      @(posedge clk) disable iff (!rst_n) credits[c] <= (WEIGHT_W + 1)'(2 * ((1 << WEIGHT_W) - 1))
+    )
+    else $error("sbk_sched: context %0d holds %0d credits", c, credits[c]);
+  end
 
 endmodule
 
@@ -233,9 +298,17 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .end_valid    (jobs.end_valid),
     .end_ready    (jobs.end_ready),
     .end_tag      (jobs.end_tag),
+    .end_status   (jobs.end_status),
     .done_valid   (jobs.done_valid),
     .done_ctx     (jobs.done_ctx),
     .kill_valid   (kill.valid),
     .kill_ctx     (kill.tag.ctx),
-    .kill_job     (kill.tag.job)
+    .kill_job     (kill.tag.job),
+    .seq_busy     (slots.busy),
+    .seq_waiting  (slots.waiting),
+    .load         (load),
+    .pick         (pick),
+    .eligible     (eligible),
+    .cfg          (contexts.cfg),
+    .credits      (credits)
 );

@@ -1,5 +1,5 @@
 // =============================================================================
-// sbk_sched.sv : descriptor queues, job serving, retries and kills
+// sbk_sched.sv : descriptor queues, slot scheduling, kills and job ends
 // =============================================================================
 
 module sbk_sched
@@ -31,19 +31,16 @@ module sbk_sched
   localparam int DESC_W = $bits(sbk_desc_t);
   localparam int DESC_USED = 12;
   localparam int LENGTH_WORD = 324;
+  localparam int CREDIT_W = WEIGHT_W + 1;
+  localparam int TICK_W = $clog2(TIMEOUT_UNIT);
 
-  typedef enum logic [3:0] {
-    SERVE_IDLE,
-    SERVE_READ,
-    SERVE_WAIT,
-    SERVE_LOAD,
-    SERVE_START,
-    SERVE_RUN,
-    SERVE_DRAIN,
-    SERVE_CUT,
-    SERVE_ABORT,
-    SERVE_END
-  } serve_state_e;
+  typedef enum logic [2:0] {
+    BEGIN_IDLE,
+    BEGIN_READ,
+    BEGIN_WAIT,
+    BEGIN_LOAD,
+    BEGIN_START
+  } begin_state_e;
 
   typedef enum logic [1:0] {
     CHECK_IDLE,
@@ -66,44 +63,125 @@ module sbk_sched
   end
 
   // ===========================================================================
-  // Queue bookkeeping
+  // Per-context job engines
   // ===========================================================================
 
-  logic         [      CTX-1:0][    COUNT_W-1:0]                queue_count;
-  logic         [      CTX-1:0][    ENTRY_W-1:0]                queue_head;
-  logic         [      CTX-1:0][    ENTRY_W-1:0]                queue_tail;
-  logic         [      CTX-1:0][    ENTRY_W-1:0]                queue_next;
-  logic         [      CTX-1:0][    COUNT_W-1:0]                queue_waiting;
-  logic         [      CTX-1:0][      JOB_W-1:0]                job_next;
-  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][    JOB_W-1:0] entry_job;
-  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][CODE_SETS-1:0] entry_sets;
-  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][          1:0] entry_slots;
-  logic         [      CTX-1:0][QUEUE_DEPTH-1:0]                entry_used;
+  logic         [CTX-1:0]             job_begin;
+  logic         [CTX-1:0]             job_start_done;
+  logic         [CTX-1:0]             job_ready;
+  sbk_desc_t    [CTX-1:0]             job_desc;
+  logic         [CTX-1:0][ JOB_W-1:0] job_number;
+  logic         [CTX-1:0]             job_issue_noise;
+  logic         [CTX-1:0][ BIN_W-1:0] job_issue_bin;
+  logic         [CTX-1:0][ NCO_W-1:0] job_issue_carrier;
+  logic         [CTX-1:0][RATE_W-1:0] job_issue_rate;
+  logic         [CTX-1:0]             job_issue_safe;
+  logic         [CTX-1:0]             job_issue_last;
+  logic         [CTX-1:0]             job_issue;
+  logic         [CTX-1:0]             job_offer_pending;
+  logic         [CTX-1:0]             job_offer_taken;
+  logic         [CTX-1:0]             job_preempt;
+  logic         [CTX-1:0]             job_outcome;
+  logic         [CTX-1:0]             job_error;
+  logic         [CTX-1:0]             job_abort;
+  logic         [CTX-1:0]             job_kill_req;
+  logic         [CTX-1:0]             job_kill_whole;
+  logic         [CTX-1:0][ BIN_W-1:0] job_kill_bin;
+  logic         [CTX-1:0]             job_kill_grant;
+  logic         [CTX-1:0]             job_end_req;
+  sbk_status_e  [CTX-1:0]             job_end_status;
+  logic         [CTX-1:0][ BIN_W-1:0] job_end_fail_bin;
+  logic         [CTX-1:0]             job_end_grant;
+  logic         [CTX-1:0]             job_idle;
+  logic         [CTX-1:0]             job_starting;
+  logic         [CTX-1:0]             job_steady;
 
-  logic                                                         allocate;
-  logic         [    CTX_W-1:0]                                 allocate_ctx;
-  logic         [  ENTRY_W-1:0]                                 allocate_entry;
-  logic                                                         job_begin;
-  logic         [    CTX_W-1:0]                                 active_ctx;
-  logic         [      CTX-1:0]                                 pending;
-  logic                                                         pick_valid;
-  logic         [    CTX_W-1:0]                                 pick_ctx;
-  logic         [    CTX_W-1:0]                                 last_ctx;
+  sbk_desc_t                          ram_desc;
+  logic         [JOB_W-1:0]           begin_job;
+  logic                               tick;
+  logic                               accept;
+
+  for (genvar c = 0; c < CTX; c++) begin : g_job
+    sbk_sched_job u_job (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .begin_valid   (job_begin[c]),
+        .begin_job     (begin_job),
+        .begin_desc    (ram_desc),
+        .start_done    (job_start_done[c]),
+        .ready         (job_ready[c]),
+        .desc          (job_desc[c]),
+        .job           (job_number[c]),
+        .issue_noise   (job_issue_noise[c]),
+        .issue_bin     (job_issue_bin[c]),
+        .issue_carrier (job_issue_carrier[c]),
+        .issue_rate    (job_issue_rate[c]),
+        .issue_safe    (job_issue_safe[c]),
+        .issue_last    (job_issue_last[c]),
+        .issue         (job_issue[c]),
+        .offer_pending (job_offer_pending[c]),
+        .offer_taken   (job_offer_taken[c]),
+        .preempt       (job_preempt[c]),
+        .preempt_bin    (slots.cmd.tag.bin),
+        .preempt_carrier(slots.cmd.carrier),
+        .preempt_rate   (slots.cmd.rate),
+        .preempt_safe   (slots.cmd.safe),
+        .outcome_valid (job_outcome[c]),
+        .outcome_tag   (jobs.bin_tag),
+        .outcome_commit(jobs.bin_commit),
+        .error_valid   (job_error[c]),
+        .error_tag     (error.tag),
+        .abort         (job_abort[c]),
+        .tick          (tick),
+        .timeout       (contexts.cfg[c].timeout),
+        .kill_req      (job_kill_req[c]),
+        .kill_whole    (job_kill_whole[c]),
+        .kill_bin      (job_kill_bin[c]),
+        .kill_grant    (job_kill_grant[c]),
+        .end_req       (job_end_req[c]),
+        .end_status    (job_end_status[c]),
+        .end_fail_bin  (job_end_fail_bin[c]),
+        .end_grant     (job_end_grant[c]),
+        .idle          (job_idle[c]),
+        .starting      (job_starting[c]),
+        .steady        (job_steady[c])
+    );
+
+    assign job_offer_pending[c] = slots.valid && slots.cmd.tag.ctx == CTX_W'(c);
+    assign job_offer_taken[c]   = accept && slots.cmd.tag.ctx == CTX_W'(c);
+    assign job_outcome[c]       = jobs.bin_valid && jobs.bin_tag.ctx == CTX_W'(c);
+    assign job_error[c]         = error.valid && error.tag.ctx == CTX_W'(c);
+  end
 
   // ===========================================================================
   // Submission
   // ===========================================================================
 
-  check_state_e                                                 check_state;
-  logic                                                         check_start;
-  logic                                                         check_finish;
-  sbk_submit_e                                                  check_status;
-  sbk_desc_t                                                    check_desc;
-  logic         [    CTX_W-1:0]                                 check_ctx;
-  logic                                                         queue_full;
-  sbk_submit_e                                                  answer;
-  logic         [CODE_SETS-1:0]                                 named_sets;
-  logic         [          1:0]                                 named_slots;
+  check_state_e                                check_state;
+  logic                                        check_start;
+  logic                                        check_finish;
+  sbk_submit_e                                 check_status;
+  sbk_desc_t                                   check_desc;
+  logic         [    CTX_W-1:0]                check_ctx;
+  logic         [CODE_SETS-1:0]                check_sets;
+  logic         [          1:0]                check_slots;
+  logic                                        queue_full;
+  sbk_submit_e                                 answer;
+
+  logic         [      CTX-1:0][  COUNT_W-1:0] queue_count;
+  logic         [      CTX-1:0][  ENTRY_W-1:0] queue_head;
+  logic         [      CTX-1:0][  ENTRY_W-1:0] queue_tail;
+  logic         [      CTX-1:0][  ENTRY_W-1:0] queue_next;
+  logic         [      CTX-1:0][  COUNT_W-1:0] queue_waiting;
+  logic         [      CTX-1:0][  COUNT_W-1:0] flush_count;
+  logic         [      CTX-1:0][    JOB_W-1:0] job_next;
+  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][JOB_W-1:0] entry_job;
+  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][CODE_SETS-1:0] entry_sets;
+  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][1:0] entry_slots;
+  logic         [      CTX-1:0][QUEUE_DEPTH-1:0] entry_used;
+
+  logic                                        allocate;
+  logic         [    ENTRY_W-1:0]              allocate_entry;
 
   assign check_start = check_state == CHECK_IDLE && submit.valid;
 
@@ -116,13 +194,16 @@ module sbk_sched
       .start           (check_start),
       .ctx             (submit.ctx),
       .words           (submit.words[DESC_USED-1:0]),
+      .cfg             (contexts.cfg),
       .secondary_length(secondary_length),
       .slot_state      (slot_state),
       .slot_owner      (slot_owner),
       .slot_joined     (slot_joined),
       .finish          (check_finish),
       .status          (check_status),
-      .desc            (check_desc)
+      .desc            (check_desc),
+      .named_sets      (check_sets),
+      .named_slots     (check_slots)
   );
 
   // Descriptor words 12 to 15 are reserved
@@ -153,26 +234,8 @@ module sbk_sched
 
   assign queue_full     = queue_count[check_ctx] == COUNT_W'(QUEUE_DEPTH);
   assign answer         = queue_full ? SUBMIT_QUEUE_FULL : check_status;
-
   assign allocate       = check_finish && answer == SUBMIT_ACCEPTED;
-  assign allocate_ctx   = check_ctx;
   assign allocate_entry = queue_tail[check_ctx];
-
-  always_comb begin
-    named_sets = '0;
-    named_sets[check_desc.pilot_set] = 1'b1;
-    named_sets[check_desc.noise_set] = 1'b1;
-    if (check_desc.mode == MODE_DUAL) named_sets[check_desc.data_set] = 1'b1;
-    named_slots = '0;
-    if (RECEIVER) begin
-      case (check_desc.source)
-        SOURCE_SLOT0:  named_slots = 2'b01;
-        SOURCE_SLOT1:  named_slots = 2'b10;
-        SOURCE_JOINED: named_slots = 2'b11;
-        default:       named_slots = 2'b00;
-      endcase
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -189,16 +252,98 @@ module sbk_sched
   end
 
   // ===========================================================================
+  // Job begin
+  // ===========================================================================
+
+  begin_state_e               begin_state;
+  logic         [CTX_W-1:0]   begin_ctx;
+  logic         [  CTX-1:0]   begin_candidate;
+  logic                       begin_pick_valid;
+  logic         [CTX_W-1:0]   begin_pick;
+  logic         [  CTX-1:0]   flush_req;
+  logic         [  CTX-1:0]   flush_grant;
+  logic                       abort_fire;
+  logic                       ram_read;
+  logic         [ADDR_W-1:0]  ram_read_addr;
+
+  // A context begins its next job once the last one has ended. Priority
+  // contexts begin first.
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      begin_candidate[c] = job_idle[c] && queue_waiting[c] != '0 && flush_count[c] == '0 &&
+                           !(contexts.abort_valid && contexts.abort_ctx == CTX_W'(c));
+    end
+    begin_pick_valid = 1'b0;
+    begin_pick       = '0;
+    for (int c = CTX - 1; c >= 0; c--) begin
+      if (begin_candidate[c] && !contexts.cfg[c].high_priority) begin
+        begin_pick_valid = 1'b1;
+        begin_pick       = CTX_W'(c);
+      end
+    end
+    for (int c = CTX - 1; c >= 0; c--) begin
+      if (begin_candidate[c] && contexts.cfg[c].high_priority) begin
+        begin_pick_valid = 1'b1;
+        begin_pick       = CTX_W'(c);
+      end
+    end
+  end
+
+  assign ram_read      = begin_state == BEGIN_READ;
+  assign ram_read_addr = {begin_ctx, queue_next[begin_ctx]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      begin_state <= BEGIN_IDLE;
+      begin_ctx   <= '0;
+      begin_job   <= '0;
+    end else begin
+      case (begin_state)
+        BEGIN_IDLE: begin
+          if (begin_pick_valid) begin
+            begin_state <= BEGIN_READ;
+            begin_ctx   <= begin_pick;
+          end
+        end
+        BEGIN_READ: begin
+          begin_state <= BEGIN_WAIT;
+          begin_job   <= entry_job[begin_ctx][queue_next[begin_ctx]];
+        end
+        BEGIN_WAIT: begin_state <= BEGIN_LOAD;
+        BEGIN_LOAD: begin_state <= BEGIN_START;
+        BEGIN_START: begin
+          if (jobs.start_ready) begin_state <= BEGIN_IDLE;
+        end
+        default: begin_state <= BEGIN_IDLE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      job_begin[c]      = begin_state == BEGIN_LOAD && begin_ctx == CTX_W'(c);
+      job_start_done[c] = begin_state == BEGIN_START && begin_ctx == CTX_W'(c) && jobs.start_ready;
+    end
+    jobs.start_valid     = begin_state == BEGIN_START;
+    jobs.start_tag       = '0;
+    jobs.start_tag.ctx   = begin_ctx;
+    jobs.start_tag.job   = job_number[begin_ctx];
+    jobs.start_threshold = job_desc[begin_ctx].threshold;
+  end
+
+  // ===========================================================================
   // Queues
   // ===========================================================================
 
   logic [CTX-1:0] entry_free;
   logic [CTX-1:0] entry_begin;
+  logic [CTX-1:0] entry_allocate;
 
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
-      entry_free[c]  = jobs.done_valid && jobs.done_ctx == CTX_W'(c);
-      entry_begin[c] = job_begin && active_ctx == CTX_W'(c);
+      entry_free[c]     = jobs.done_valid && jobs.done_ctx == CTX_W'(c);
+      entry_begin[c]    = ram_read && begin_ctx == CTX_W'(c);
+      entry_allocate[c] = allocate && check_ctx == CTX_W'(c);
     end
   end
 
@@ -209,6 +354,7 @@ module sbk_sched
       queue_tail    <= '0;
       queue_next    <= '0;
       queue_waiting <= '0;
+      flush_count   <= '0;
       job_next      <= '0;
       entry_job     <= '0;
       entry_sets    <= '0;
@@ -221,27 +367,30 @@ module sbk_sched
           queue_head[c] <= queue_head[c] + ENTRY_W'(1);
         end
 
-        if (allocate && allocate_ctx == CTX_W'(c)) begin
-          entry_used[c][allocate_entry] <= 1'b1;
-          entry_job[c][allocate_entry] <= job_next[c];
-          entry_sets[c][allocate_entry] <= named_sets;
-          entry_slots[c][allocate_entry] <= named_slots;
-          job_next[c] <= job_next[c] + JOB_W'(1);
+        if (entry_allocate[c]) begin
+          entry_used[c][allocate_entry]  <= 1'b1;
+          entry_job[c][allocate_entry]   <= job_next[c];
+          entry_sets[c][allocate_entry]  <= check_sets;
+          entry_slots[c][allocate_entry] <= check_slots;
+          job_next[c]   <= job_next[c] + JOB_W'(1);
+          queue_tail[c] <= queue_tail[c] + ENTRY_W'(1);
         end
 
-        queue_count[c] <= queue_count[c] + COUNT_W'(allocate && allocate_ctx == CTX_W'(c)) -
-                          COUNT_W'(entry_free[c]);
-        queue_waiting[c] <= queue_waiting[c] + COUNT_W'(allocate && allocate_ctx == CTX_W'(c)) -
-                            COUNT_W'(entry_begin[c]);
-        if (allocate && allocate_ctx == CTX_W'(c)) queue_tail[c] <= queue_tail[c] + ENTRY_W'(1);
-        if (entry_begin[c]) queue_next[c] <= queue_next[c] + ENTRY_W'(1);
+        queue_count[c] <= queue_count[c] + COUNT_W'(entry_allocate[c]) - COUNT_W'(entry_free[c]);
+        queue_waiting[c] <= queue_waiting[c] + COUNT_W'(entry_allocate[c]) -
+                            COUNT_W'(entry_begin[c]) - COUNT_W'(flush_grant[c]);
+        if (entry_begin[c] || flush_grant[c]) queue_next[c] <= queue_next[c] + ENTRY_W'(1);
+
+        // An abort flushes the entries waiting at that moment, and later
+        // submissions stay queued.
+        if (abort_fire && contexts.abort_ctx == CTX_W'(c)) begin
+          flush_count[c] <= queue_waiting[c] - COUNT_W'(flush_grant[c]);
+        end else if (flush_grant[c]) begin
+          flush_count[c] <= flush_count[c] - COUNT_W'(1);
+        end
       end
     end
   end
-
-  sbk_desc_t              ram_desc;
-  logic                   ram_read;
-  logic      [ADDR_W-1:0] ram_read_addr;
 
   sbk_ram_tp #(
       .WIDTH(DESC_W),
@@ -249,7 +398,7 @@ module sbk_sched
   ) u_queue_ram (
       .clk    (clk),
       .wr_en  (allocate),
-      .wr_addr({allocate_ctx, allocate_entry}),
+      .wr_addr({check_ctx, allocate_entry}),
       .wr_data(check_desc),
       .rd_en  (ram_read),
       .rd_addr(ram_read_addr),
@@ -260,14 +409,12 @@ module sbk_sched
   // Status toward the registers
   // ===========================================================================
 
-  logic running;
-
   always_comb begin
     submit.code_busy = '0;
     submit.slot_busy = '0;
     for (int c = 0; c < CTX; c++) begin
       submit.queued[c] = queue_count[c];
-      submit.active[c] = running && active_ctx == CTX_W'(c);
+      submit.active[c] = !job_idle[c];
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         if (entry_used[c][e]) begin
           submit.code_busy |= entry_sets[c][e];
@@ -278,362 +425,117 @@ module sbk_sched
   end
 
   // ===========================================================================
-  // Context selection
+  // Slot choice
   // ===========================================================================
 
+  logic [  CTX-1:0]               eligible;
+  logic [  CTX-1:0]               priority_ctx;
+  logic [  CTX-1:0][WEIGHT_W-1:0] weight;
+  logic [  CTX-1:0][CREDIT_W-1:0] credits;
+  logic [CTX_W-1:0]               turn;
+  logic [CTX_W-1:0]               priority_last;
+  logic                           priority_valid;
+  logic [CTX_W-1:0]               priority_pick;
+  logic                           keep_turn;
+  logic                           next_valid;
+  logic [CTX_W-1:0]               next_turn;
+  logic                           pick_valid;
+  logic [CTX_W-1:0]               pick;
 
   always_comb begin
-    for (int c = 0; c < CTX; c++) pending[c] = queue_waiting[c] != '0;
-    pick_valid = 1'b0;
-    pick_ctx   = '0;
+    for (int c = 0; c < CTX; c++) begin
+      eligible[c]     = job_ready[c] && !contexts.held[c] && contexts.ring_room[c];
+      priority_ctx[c] = contexts.cfg[c].high_priority;
+      weight[c]       = contexts.cfg[c].weight == '0 ? WEIGHT_W'(1) : contexts.cfg[c].weight;
+    end
+
+    // priority contexts in turn
+    priority_valid = 1'b0;
+    priority_pick  = '0;
     for (int offset = CTX; offset >= 1; offset--) begin
-      if (pending[last_ctx+CTX_W'(offset)]) begin
-        pick_valid = 1'b1;
-        pick_ctx   = last_ctx + CTX_W'(offset);
+      if (eligible[priority_last+CTX_W'(offset)] && priority_ctx[priority_last+CTX_W'(offset)]) begin
+        priority_valid = 1'b1;
+        priority_pick  = priority_last + CTX_W'(offset);
       end
     end
-  end
 
-  assign ram_read_addr = {active_ctx, queue_next[active_ctx]};
-
-  // ===========================================================================
-  // Job serving
-  // ===========================================================================
-
-  serve_state_e              state;
-
-  // The snapshot length is only needed by the submission checks
-  /* verilator lint_off UNUSEDSIGNAL */
-  sbk_desc_t                 desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [ JOB_W-1:0] active_job;
-
-  logic                      issue_noise;
-  logic         [ BIN_W-1:0] issue_bin;
-  logic         [ NCO_W-1:0] issue_carrier;
-  logic         [RATE_W-1:0] issue_rate;
-  logic                      issue_safe;
-  logic                      issue_new_job;
-
-  logic                      noise_committed;
-  logic         [ BIN_W-1:0] commit_bin;
-  logic         [ NCO_W-1:0] commit_carrier;
-  logic         [RATE_W-1:0] commit_rate;
-
-  logic                      drain_accepted;
-  logic                      fail_pending;
-  logic                      retry_open;
-  logic                      deferred_valid;
-  logic         [ BIN_W-1:0] deferred_bin;
-  logic                      error_live;
-  logic                      error_defer;
-  logic                      deferred_fire;
-  logic                      error_noise;
-  logic         [ BIN_W-1:0] error_bin;
-  logic         [ BIN_W-1:0] bin_limit;
-  sbk_status_e               end_status;
-  logic         [ BIN_W-1:0] end_fail_bin;
-
-  logic                      outcome_hit;
-  logic                      error_hit;
-  logic                      issue_more;
-  logic                      load_command;
-  logic                      beyond;
-  logic                      kill_request;
-  logic                      kill_whole;
-  logic         [ BIN_W-1:0] kill_bin;
-  logic                      last_commit;
-
-  assign ram_read  = state == SERVE_READ;
-  assign job_begin = ram_read;
-
-  // outcome and error matching
-  always_comb begin
-    outcome_hit = jobs.bin_valid && jobs.bin_tag.ctx == active_ctx &&
-                  jobs.bin_tag.job == active_job &&
-                  (noise_committed ? (!jobs.bin_tag.noise && jobs.bin_tag.bin == commit_bin)
-                                   : jobs.bin_tag.noise);
-
-    // An error counts only on issued work that is neither committed nor
-    // killed, and killed bins have not been issued again yet. An outcome in
-    // the same cycle wins, because a commit covers the bin and a discard
-    // runs the bin and every later one again.
-    error_live = state == SERVE_RUN && error.valid && error.tag.ctx == active_ctx &&
-                error.tag.job == active_job &&
-                !(outcome_hit && (!jobs.bin_commit || error.tag.noise == jobs.bin_tag.noise &&
-                                  error.tag.bin == jobs.bin_tag.bin)) &&
-                (error.tag.noise ? (!noise_committed && !issue_noise)
-                                 : (!issue_noise && error.tag.bin >= commit_bin &&
-                                    error.tag.bin < issue_bin &&
-                                    (!fail_pending || error.tag.bin < end_fail_bin)));
-
-    // The peak unit lifts a discard's kill at the first result of the rerun,
-    // so an error on a later bin waits until the rerun commits. Otherwise the
-    // rerun would lift the error's kill as well.
-    error_defer = error_live && retry_open && !error.tag.noise &&
-                  (!noise_committed || error.tag.bin != commit_bin);
-    deferred_fire = deferred_valid && !retry_open && state == SERVE_RUN && !outcome_hit &&
-                    !error_live;
-    error_hit = (error_live && !error_defer) || deferred_fire;
-    error_noise = error_live && error.tag.noise;
-    error_bin = (error_live && !error_defer) ? error.tag.bin : deferred_bin;
-
-    // A read error stops the job at its bin once the earlier bins commit
-    bin_limit = fail_pending ? end_fail_bin : desc.bin_count;
-    last_commit = noise_committed && !fail_pending && commit_bin == desc.bin_count - BIN_W'(1);
-
-    issue_more = issue_noise || issue_bin < bin_limit;
-    load_command = state == SERVE_RUN && !outcome_hit && !error_hit && issue_more &&
-                   (!slots.valid || slots.ready);
-
-    // work beyond the discarded slot
-    if (!noise_committed) beyond = !issue_noise && issue_bin != '0;
-    else beyond = issue_bin != commit_bin + BIN_W'(1);
-  end
-
-  always_comb begin
-    kill_request = 1'b0;
-    kill_whole   = 1'b0;
-    kill_bin     = '0;
-    case (state)
-      SERVE_RUN: begin
-        if (error_hit) begin
-          kill_request = 1'b1;
-          kill_whole   = error_noise;
-          kill_bin     = error_bin;
-        end else if (outcome_hit && !jobs.bin_commit && beyond) begin
-          kill_request = 1'b1;
-          kill_bin     = noise_committed ? commit_bin + BIN_W'(1) : '0;
-        end
+    // deficit round robin among the others
+    keep_turn  = eligible[turn] && credits[turn] != '0;
+    next_valid = 1'b0;
+    next_turn  = '0;
+    for (int offset = CTX; offset >= 1; offset--) begin
+      if (eligible[turn+CTX_W'(offset)]) begin
+        next_valid = 1'b1;
+        next_turn  = turn + CTX_W'(offset);
       end
-      SERVE_DRAIN: begin
-        if (!slots.valid && drain_accepted) begin
-          kill_request = 1'b1;
-          kill_bin     = noise_committed ? commit_bin + BIN_W'(1) : '0;
-        end
-      end
-      SERVE_CUT: begin
-        if (!slots.valid && drain_accepted) begin
-          kill_request = 1'b1;
-          kill_bin     = end_fail_bin;
-        end
-      end
-      SERVE_ABORT: begin
-        if (!slots.valid && drain_accepted) begin
-          kill_request = 1'b1;
-          kill_whole   = 1'b1;
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state           <= SERVE_IDLE;
-      desc            <= '0;
-      active_ctx      <= '0;
-      active_job      <= '0;
-      last_ctx        <= CTX_W'(CTX - 1);
-      running         <= 1'b0;
-      issue_noise     <= 1'b0;
-      issue_bin       <= '0;
-      issue_carrier   <= '0;
-      issue_rate      <= '0;
-      issue_safe      <= 1'b0;
-      issue_new_job   <= 1'b0;
-      noise_committed <= 1'b0;
-      commit_bin      <= '0;
-      commit_carrier  <= '0;
-      commit_rate     <= '0;
-      drain_accepted  <= 1'b0;
-      fail_pending    <= 1'b0;
-      retry_open      <= 1'b0;
-      deferred_valid  <= 1'b0;
-      deferred_bin    <= '0;
-      end_status      <= STATUS_OK;
-      end_fail_bin    <= '0;
-    end else begin
-      case (state)
-        SERVE_IDLE: begin
-          if (pick_valid) begin
-            state      <= SERVE_READ;
-            active_ctx <= pick_ctx;
-            last_ctx   <= pick_ctx;
-            running    <= 1'b1;
-          end
-        end
-
-        SERVE_READ: begin
-          state      <= SERVE_WAIT;
-          active_job <= entry_job[active_ctx][queue_next[active_ctx]];
-        end
-
-        SERVE_WAIT: state <= SERVE_LOAD;
-
-        SERVE_LOAD: begin
-          desc  <= ram_desc;
-          state <= SERVE_START;
-        end
-
-        SERVE_START: begin
-          issue_noise     <= 1'b1;
-          issue_bin       <= '0;
-          issue_carrier   <= desc.f0;
-          issue_rate      <= desc.r0;
-          issue_safe      <= 1'b0;
-          issue_new_job   <= 1'b0;
-          noise_committed <= 1'b0;
-          commit_bin      <= '0;
-          commit_carrier  <= desc.f0;
-          commit_rate     <= desc.r0;
-          fail_pending    <= 1'b0;
-          retry_open      <= 1'b0;
-          deferred_valid  <= 1'b0;
-          if (jobs.start_ready) state <= SERVE_RUN;
-        end
-
-        SERVE_RUN: begin
-          if (load_command) begin
-            issue_safe <= 1'b0;
-            if (issue_noise) begin
-              issue_noise   <= 1'b0;
-              issue_new_job <= 1'b1;
-            end else begin
-              issue_new_job <= 1'b0;
-              issue_bin     <= issue_bin + BIN_W'(1);
-              issue_carrier <= issue_carrier + desc.df;
-              issue_rate    <= issue_rate + desc.dr;
-            end
-          end
-
-          if (outcome_hit) begin
-            if (jobs.bin_commit) begin
-              if (!noise_committed) begin
-                noise_committed <= 1'b1;
-              end else if (last_commit) begin
-                state        <= SERVE_END;
-                end_status   <= STATUS_OK;
-                end_fail_bin <= '0;
-              end else begin
-                commit_bin     <= commit_bin + BIN_W'(1);
-                commit_carrier <= commit_carrier + desc.df;
-                commit_rate    <= commit_rate + desc.dr;
-              end
-            end else begin
-              state          <= SERVE_DRAIN;
-              drain_accepted <= 1'b0;
-            end
-          end else if (fail_pending && noise_committed && commit_bin == end_fail_bin &&
-                       !slots.valid) begin
-            state <= SERVE_END;
-          end
-
-          if (outcome_hit && jobs.bin_commit) retry_open <= 1'b0;
-          if (outcome_hit && !jobs.bin_commit) deferred_valid <= 1'b0;
-
-          if (error_defer) begin
-            deferred_valid <= 1'b1;
-            if (!deferred_valid || error.tag.bin < deferred_bin) deferred_bin <= error.tag.bin;
-          end
-
-          if (error_hit) begin
-            deferred_valid <= 1'b0;
-            drain_accepted <= 1'b0;
-            end_status     <= STATUS_AXI_ERROR;
-            end_fail_bin   <= error_bin;
-            if (error_noise) begin
-              state <= SERVE_ABORT;
-            end else begin
-              state        <= SERVE_CUT;
-              fail_pending <= 1'b1;
-            end
-          end
-        end
-
-        // Wait for a command already offered, then run the discarded slot
-        // again with the safe schedule.
-        SERVE_DRAIN: begin
-          if (slots.valid) begin
-            if (slots.ready) drain_accepted <= 1'b1;
-          end else begin
-            state         <= SERVE_RUN;
-            retry_open    <= 1'b1;
-            issue_safe    <= 1'b1;
-            issue_bin     <= commit_bin;
-            issue_carrier <= commit_carrier;
-            issue_rate    <= commit_rate;
-            if (!noise_committed) begin
-              issue_noise   <= 1'b1;
-              issue_new_job <= 1'b0;
-            end
-          end
-        end
-
-        SERVE_CUT: begin
-          if (slots.valid) begin
-            if (slots.ready) drain_accepted <= 1'b1;
-          end else begin
-            state <= SERVE_RUN;
-          end
-        end
-
-        SERVE_ABORT: begin
-          if (slots.valid) begin
-            if (slots.ready) drain_accepted <= 1'b1;
-          end else begin
-            state <= SERVE_END;
-          end
-        end
-
-        SERVE_END: begin
-          if (jobs.end_ready) begin
-            state   <= SERVE_IDLE;
-            running <= 1'b0;
-          end
-        end
-
-        default: state <= SERVE_IDLE;
-      endcase
     end
+
+    pick_valid = priority_valid || keep_turn || next_valid;
+    if (priority_valid) pick = priority_pick;
+    else if (keep_turn) pick = turn;
+    else pick = next_turn;
   end
 
   // ===========================================================================
   // Slot commands
   // ===========================================================================
 
+  sbk_tag_t      last_tag;
+  logic          last_valid;
+  logic          continuation;
+  logic          offer_open;
+  logic          load;
+  logic          preempt_fire;
+  logic          preempt_done;
+  // The bin steps and the snapshot length stay in the engines
+  /* verilator lint_off UNUSEDSIGNAL */
+  sbk_desc_t     pick_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   sbk_slot_cmd_t command;
+
+  // The sequencer takes a bin of the job it runs as soon as the running
+  // bin's forward frames are issued, and any other slot only when it is
+  // empty. A command is offered only when it can be taken that way, so the
+  // choice is made at the slot boundary.
+  assign pick_desc    = job_desc[pick];
+  assign continuation = !job_issue_noise[pick] && last_valid && last_tag.ctx == pick &&
+                        last_tag.job == job_number[pick];
+  assign offer_open   = continuation ? !slots.waiting : !slots.busy && !slots.waiting;
+  assign load         = !slots.valid && pick_valid && offer_open;
+  assign accept       = slots.valid && slots.ready;
 
   always_comb begin
     command           = '0;
-    command.tag.ctx   = active_ctx;
-    command.tag.job   = active_job;
-    command.tag.bin   = issue_noise ? '0 : issue_bin;
-    command.tag.noise = issue_noise;
-    command.safe      = issue_safe;
-    command.new_job   = !issue_noise && issue_new_job;
-    command.mode      = desc.mode;
-    command.channel   = desc.channel;
-    command.k         = desc.k;
-    command.log2_w    = desc.log2_w;
-    command.w0        = desc.w0;
-    command.data_set  = desc.data_set;
-    command.pilot_set = desc.pilot_set;
-    command.noise_set = desc.noise_set;
-    command.carrier   = issue_carrier;
-    command.rate      = issue_rate;
-    command.start     = desc.start;
-    command.source    = desc.source;
-    command.base      = desc.base;
-    command.threshold = desc.threshold;
-    command.last_bin  = !issue_noise && issue_bin == desc.bin_count - BIN_W'(1);
+    command.tag.ctx   = pick;
+    command.tag.job   = job_number[pick];
+    command.tag.bin   = job_issue_noise[pick] ? '0 : job_issue_bin[pick];
+    command.tag.noise = job_issue_noise[pick];
+    command.safe      = job_issue_safe[pick];
+    command.new_job   = !job_issue_noise[pick] && !continuation;
+    command.mode      = pick_desc.mode;
+    command.channel   = pick_desc.channel;
+    command.k         = pick_desc.k;
+    command.blocks    = pick_desc.blocks;
+    command.both      = pick_desc.both;
+    command.log2_w    = pick_desc.log2_w;
+    command.w0        = pick_desc.w0;
+    command.data_set  = pick_desc.data_set;
+    command.pilot_set = pick_desc.pilot_set;
+    command.noise_set = pick_desc.noise_set;
+    command.carrier   = job_issue_carrier[pick];
+    command.rate      = job_issue_rate[pick];
+    command.start     = pick_desc.start;
+    command.source    = pick_desc.source;
+    command.base      = pick_desc.base;
+    command.threshold = pick_desc.threshold;
+    command.last_bin  = job_issue_last[pick];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slots.valid <= 1'b0;
       slots.cmd   <= '0;
-    end else if (load_command) begin
+    end else if (load) begin
       slots.valid <= 1'b1;
       slots.cmd   <= command;
     end else if (slots.ready) begin
@@ -641,23 +543,106 @@ module sbk_sched
     end
   end
 
+  always_comb begin
+    for (int c = 0; c < CTX; c++) job_issue[c] = load && pick == CTX_W'(c);
+  end
+
+  // The code-spectrum store holds the replicas of the last job taken,
+  // unless a kill cut that slot short or it was a noise pass.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_tag   <= '0;
+      last_valid <= 1'b0;
+    end else if (accept) begin
+      last_tag   <= slots.cmd.tag;
+      last_valid <= !slots.cmd.tag.noise;
+    end else if (kill.valid && kill.tag.ctx == last_tag.ctx && kill.tag.job == last_tag.job &&
+                 (kill.whole_job || last_tag.bin >= kill.tag.bin)) begin
+      last_valid <= 1'b0;
+    end
+  end
+
   // ===========================================================================
-  // Job start, end and kill
+  // Preemption
   // ===========================================================================
+
+  // A priority job waiting behind a speculative bin kills that bin, which
+  // runs again on its context's next turn.
+  assign preempt_fire = slots.waiting && !slots.valid && !preempt_done && priority_valid &&
+                        !priority_ctx[last_tag.ctx] && !last_tag.noise &&
+                        job_steady[last_tag.ctx] && last_tag.job == job_number[last_tag.ctx];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) preempt_done <= 1'b0;
+    else if (preempt_fire) preempt_done <= 1'b1;
+    else if (!slots.waiting) preempt_done <= 1'b0;
+  end
 
   always_comb begin
-    jobs.start_valid     = state == SERVE_START;
-    jobs.start_tag       = '0;
-    jobs.start_tag.ctx   = active_ctx;
-    jobs.start_tag.job   = active_job;
-    jobs.start_threshold = desc.threshold;
+    for (int c = 0; c < CTX; c++) job_preempt[c] = preempt_fire && last_tag.ctx == CTX_W'(c);
+  end
 
-    jobs.end_valid       = state == SERVE_END;
-    jobs.end_tag         = '0;
-    jobs.end_tag.ctx     = active_ctx;
-    jobs.end_tag.job     = active_job;
-    jobs.end_status      = end_status;
-    jobs.end_fail_bin    = end_fail_bin;
+  // ===========================================================================
+  // Credits
+  // ===========================================================================
+
+  localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(2 * ((1 << WEIGHT_W) - 1));
+
+  logic [CTX-1:0][CREDIT_W:0] credit_sum;
+  logic [CTX-1:0][CREDIT_W:0] credit_cap;
+  logic [CTX-1:0][CREDIT_W-1:0] quantum;
+  logic [CTX-1:0]             has_work;
+
+  // A new turn adds the weight to the credits kept from a skipped turn, up
+  // to twice the weight.
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      has_work[c]   = !job_idle[c] || queue_waiting[c] != '0;
+      credit_sum[c] = {1'b0, credits[c]} + (CREDIT_W + 1)'(weight[c]);
+      credit_cap[c] = (CREDIT_W + 1)'({weight[c], 1'b0});
+      quantum[c]    = credit_sum[c] > credit_cap[c] ? CREDIT_W'(credit_cap[c]) : CREDIT_W'(credit_sum[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits       <= '0;
+      turn          <= CTX_W'(CTX - 1);
+      priority_last <= CTX_W'(CTX - 1);
+    end else begin
+      if (load) begin
+        if (priority_valid) priority_last <= pick;
+        else turn <= pick;
+      end
+      for (int c = 0; c < CTX; c++) begin
+        if (!has_work[c]) begin
+          credits[c] <= '0;
+        end else if (load && pick == CTX_W'(c) && !priority_valid) begin
+          credits[c] <= (keep_turn ? credits[c] : quantum[c]) - CREDIT_W'(1);
+        end else if (job_preempt[c] && credits[c] != CREDIT_MAX) begin
+          credits[c] <= credits[c] + CREDIT_W'(1);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Kills
+  // ===========================================================================
+
+  logic             kill_any;
+  logic [CTX_W-1:0] kill_pick;
+
+  always_comb begin
+    kill_any  = 1'b0;
+    kill_pick = '0;
+    for (int c = CTX - 1; c >= 0; c--) begin
+      if (job_kill_req[c]) begin
+        kill_any  = 1'b1;
+        kill_pick = CTX_W'(c);
+      end
+    end
+    for (int c = 0; c < CTX; c++) job_kill_grant[c] = kill_any && kill_pick == CTX_W'(c);
   end
 
   always_ff @(posedge clk) begin
@@ -666,27 +651,110 @@ module sbk_sched
       kill.tag       <= '0;
       kill.whole_job <= 1'b0;
     end else begin
-      kill.valid     <= kill_request;
-      kill.tag.ctx   <= active_ctx;
-      kill.tag.job   <= active_job;
-      kill.tag.bin   <= kill_bin;
+      kill.valid     <= kill_any;
+      kill.tag.ctx   <= kill_pick;
+      kill.tag.job   <= job_number[kill_pick];
+      kill.tag.bin   <= job_kill_bin[kill_pick];
       kill.tag.noise <= 1'b0;
-      kill.whole_job <= kill_whole;
+      kill.whole_job <= job_kill_whole[kill_pick];
     end
   end
 
   // ===========================================================================
-  // Context setup
+  // Job ends and flushed entries
   // ===========================================================================
 
-  // Contexts are served in turn with one job at a time, so weights,
-  // priorities, partitions and timeouts are not yet applied.
-  assign contexts.abort_ready = 1'b0;
-  assign contexts.slot_valid  = slots.valid && slots.ready;
-  assign contexts.slot_ctx    = slots.cmd.tag.ctx;
+  logic [  CTX-1:0] record_pending;
+  logic [  CTX-1:0] end_candidate;
+  logic             end_any;
+  logic [CTX_W-1:0] end_pick;
+  logic             end_load;
 
-  logic unused_contexts;
-  assign unused_contexts = ^{contexts.cfg, contexts.abort_valid, contexts.abort_ctx,
-                             contexts.ring_room, contexts.held};
+  // One record per context is in flight at a time, so the ring room seen
+  // here already counts it.
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      flush_req[c] = flush_count[c] != '0 && job_idle[c] &&
+                     !(begin_state != BEGIN_IDLE && begin_ctx == CTX_W'(c));
+      end_candidate[c] = (job_end_req[c] || flush_req[c]) && contexts.ring_room[c] &&
+                         !record_pending[c];
+    end
+    end_any  = 1'b0;
+    end_pick = '0;
+    for (int c = CTX - 1; c >= 0; c--) begin
+      if (end_candidate[c]) begin
+        end_any  = 1'b1;
+        end_pick = CTX_W'(c);
+      end
+    end
+    end_load = end_any && !jobs.end_valid;
+    for (int c = 0; c < CTX; c++) begin
+      job_end_grant[c] = end_load && end_pick == CTX_W'(c) && job_end_req[c];
+      flush_grant[c]   = end_load && end_pick == CTX_W'(c) && !job_end_req[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jobs.end_valid    <= 1'b0;
+      jobs.end_tag      <= '0;
+      jobs.end_status   <= STATUS_OK;
+      jobs.end_fail_bin <= '0;
+      record_pending    <= '0;
+    end else begin
+      if (end_load) begin
+        jobs.end_valid     <= 1'b1;
+        jobs.end_tag       <= '0;
+        jobs.end_tag.ctx   <= end_pick;
+        if (job_end_req[end_pick]) begin
+          jobs.end_tag.job  <= job_number[end_pick];
+          jobs.end_status   <= job_end_status[end_pick];
+          jobs.end_fail_bin <= job_end_fail_bin[end_pick];
+        end else begin
+          jobs.end_tag.job  <= entry_job[end_pick][queue_next[end_pick]];
+          jobs.end_status   <= STATUS_FLUSHED;
+          jobs.end_fail_bin <= '0;
+        end
+      end else if (jobs.end_ready) begin
+        jobs.end_valid <= 1'b0;
+      end
+      for (int c = 0; c < CTX; c++) begin
+        if (end_load && end_pick == CTX_W'(c)) record_pending[c] <= 1'b1;
+        else if (entry_free[c]) record_pending[c] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Abort and timeout
+  // ===========================================================================
+
+  logic [TICK_W-1:0] tick_count;
+
+  // An abort waits while its context's job is being read from the queue
+  assign contexts.abort_ready = rst_n && !(begin_state != BEGIN_IDLE &&
+                                           begin_ctx == contexts.abort_ctx);
+  assign abort_fire = contexts.abort_valid && contexts.abort_ready;
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) job_abort[c] = abort_fire && contexts.abort_ctx == CTX_W'(c);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tick_count <= '0;
+    else tick_count <= tick_count + TICK_W'(1);
+  end
+
+  assign tick = tick_count == '1;
+
+  // ===========================================================================
+  // Slot counters
+  // ===========================================================================
+
+  assign contexts.slot_valid = accept;
+  assign contexts.slot_ctx   = slots.cmd.tag.ctx;
+
+  logic unused_cfg;
+  assign unused_cfg = ^{job_starting, contexts.cfg};
 
 endmodule

@@ -13,13 +13,16 @@ module sbk_sched_check
     input  logic                                           start,
     input  logic            [    CTX_W-1:0]                ctx,
     input  logic            [DESC_USED-1:0][         31:0] words,
+    input  sbk_ctx_cfg_t    [      CTX-1:0]                cfg,
     input  logic            [CODE_SETS-1:0][SEC_LEN_W-1:0] secondary_length,
     input  sbk_slot_state_e [          1:0]                slot_state,
     input  logic            [          1:0][    CTX_W-1:0] slot_owner,
     input  logic                                           slot_joined,
     output logic                                           finish,
     output sbk_submit_e                                    status,
-    output sbk_desc_t                                      desc
+    output sbk_desc_t                                      desc,
+    output logic            [CODE_SETS-1:0]                named_sets,
+    output logic            [          1:0]                named_slots
 );
 
   localparam int STEPS = 11;
@@ -32,6 +35,10 @@ module sbk_sched_check
   localparam int NEED_W = SPAN_W;
   localparam int DUAL_K_MAX = 10;
   localparam int PILOT_K_MAX = 20;
+  localparam int DATA_K_MAX = 20;
+  localparam int EXHAUSTIVE_K_MAX = 10;
+  localparam int LOW_W = SNAP_IDX_W;
+  localparam int HIGH_W = AXI_ADDR_W - LOW_W;
   localparam int INDEX_W = $clog2(SEC_LEN_W);
   localparam int DIVIDEND_W = 1 << INDEX_W;
 
@@ -48,6 +55,8 @@ module sbk_sched_check
     decoded.k         = words[0][8:4];
     decoded.log2_w    = words[0][12:9];
     decoded.bin_count = words[0][23:16];
+    decoded.blocks    = words[0][28:24];
+    decoded.both      = words[0][29];
     decoded.data_set  = words[1][3:0];
     decoded.pilot_set = words[1][7:4];
     decoded.noise_set = words[1][11:8];
@@ -86,6 +95,10 @@ module sbk_sched_check
   // ===========================================================================
 
   logic [    CTX_W-1:0] check_ctx;
+  logic [CODE_SETS-1:0] part_sets;
+  logic [          1:0] part_slots;
+  logic [AXI_ADDR_W-1:PAGE_W] part_first;
+  logic [AXI_ADDR_W-1:PAGE_W] part_last;
   logic [SEC_LEN_W-1:0] data_length;
   logic [SEC_LEN_W-1:0] pilot_length;
   logic [SEC_LEN_W-1:0] noise_length;
@@ -94,6 +107,10 @@ module sbk_sched_check
     if (start) begin
       desc      <= decoded;
       check_ctx <= ctx;
+      part_sets  <= cfg[ctx].code_sets;
+      part_slots <= cfg[ctx].slots;
+      part_first <= cfg[ctx].window_first;
+      part_last  <= cfg[ctx].window_last;
     end
   end
 
@@ -152,7 +169,8 @@ module sbk_sched_check
   logic [      SPAN_W-1:0] span;
   logic [      NEED_W-1:0] need;
 
-  assign blocks_plus = {1'b0, desc.k} + SCALE_W'(1);
+  // The full-code-space mode reads B blocks in place of K
+  assign blocks_plus = {1'b0, (desc.mode == MODE_FULL) ? desc.blocks : desc.k} + SCALE_W'(1);
 
   always_ff @(posedge clk) begin
     if (step[4]) begin
@@ -202,6 +220,84 @@ module sbk_sched_check
   end
 
   // ===========================================================================
+  // Named code sets and slots
+  // ===========================================================================
+
+  logic name_data;
+  logic name_pilot;
+
+  always_comb begin
+    case (desc.mode)
+      MODE_DUAL: begin
+        name_data  = 1'b1;
+        name_pilot = 1'b1;
+      end
+      MODE_PILOT: begin
+        name_data  = 1'b0;
+        name_pilot = 1'b1;
+      end
+      MODE_DATA: begin
+        name_data  = 1'b1;
+        name_pilot = 1'b0;
+      end
+      MODE_FULL: begin
+        name_data  = desc.both || !desc.channel;
+        name_pilot = desc.both || desc.channel;
+      end
+      default: begin
+        name_data  = !desc.channel;
+        name_pilot = desc.channel;
+      end
+    endcase
+
+    named_sets = '0;
+    named_sets[desc.noise_set] = 1'b1;
+    if (name_data) named_sets[desc.data_set] = 1'b1;
+    if (name_pilot) named_sets[desc.pilot_set] = 1'b1;
+
+    named_slots = '0;
+    if (RECEIVER) begin
+      case (desc.source)
+        SOURCE_SLOT0:  named_slots = 2'b01;
+        SOURCE_SLOT1:  named_slots = 2'b10;
+        SOURCE_JOINED: named_slots = 2'b11;
+        default:       named_slots = 2'b00;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Partition
+  // ===========================================================================
+
+  // The snapshot's last byte, base + length - 1, is formed in two halves
+  logic [     LOW_W-1:0] length_less;
+  logic [       LOW_W:0] last_low;
+  logic [    HIGH_W-1:0] last_high;
+  logic                  last_carry;
+  logic                  window_first_ok;
+  logic                  window_last_ok;
+  logic                  sets_inside;
+  logic                  slots_inside;
+  logic                  partition_ok;
+
+  always_ff @(posedge clk) begin
+    if (step[0]) length_less <= desc.length - LOW_W'(1);
+    if (step[1]) last_low <= {1'b0, desc.base[LOW_W-1:0]} + {1'b0, length_less};
+    if (step[2]) {last_carry, last_high} <= {1'b0, desc.base[AXI_ADDR_W-1:LOW_W]} +
+                                            (HIGH_W + 1)'(last_low[LOW_W]);
+    if (step[3]) begin
+      window_first_ok <= desc.base[AXI_ADDR_W-1:PAGE_W] >= part_first;
+      window_last_ok  <= !last_carry &&
+                         {last_high, last_low[LOW_W-1:PAGE_W]} <= part_last;
+      sets_inside     <= (named_sets & ~part_sets) == '0;
+      slots_inside    <= (named_slots & ~part_slots) == '0;
+    end
+  end
+
+  assign partition_ok = sets_inside && (RECEIVER ? slots_inside : window_first_ok && window_last_ok);
+
+  // ===========================================================================
   // Verdict
   // ===========================================================================
 
@@ -211,6 +307,8 @@ module sbk_sched_check
 
   logic        mode_ok;
   logic        k_ok;
+  logic        k_data_ok;
+  logic        full_ok;
   logic        window_ok;
   logic        codes_ok;
   logic        slot_ok;
@@ -218,20 +316,25 @@ module sbk_sched_check
   sbk_submit_e verdict;
 
   always_comb begin
-    mode_ok = desc.mode == MODE_DUAL || desc.mode == MODE_PILOT;
+    mode_ok = desc.mode <= MODE_FULL;
 
-    if (desc.mode == MODE_DUAL) begin
-      k_ok = desc.k != '0 && desc.k <= K_W'(DUAL_K_MAX) &&
-             {2'b0, desc.k} <= data_length &&
-             data_length != '0 && remainder == '0;
-    end else begin
-      k_ok = desc.k != '0 && desc.k <= K_W'(PILOT_K_MAX);
-    end
+    k_data_ok = desc.k != '0 && {2'b0, desc.k} <= data_length;
+    full_ok = desc.k == K_W'(1) ? desc.blocks != '0 && desc.blocks <= K_W'(BLOCKS_MAX)
+                                : desc.k == K_W'(2) && !desc.both && !desc.blocks[0] &&
+                                  desc.blocks != '0 && desc.blocks <= K_W'(BLOCKS_MAX);
+    case (desc.mode)
+      MODE_DUAL:  k_ok = k_data_ok && desc.k <= K_W'(DUAL_K_MAX) && remainder == '0;
+      MODE_PILOT: k_ok = desc.k != '0 && desc.k <= K_W'(PILOT_K_MAX);
+      MODE_DATA:  k_ok = k_data_ok && desc.k <= K_W'(DATA_K_MAX);
+      MODE_FULL:  k_ok = full_ok;
+      default:    k_ok = desc.k != '0 && desc.k <= K_W'(EXHAUSTIVE_K_MAX);
+    endcase
 
-    window_ok = desc.log2_w >= 4'(LOG2_W_MIN) && desc.log2_w <= 4'(LOG2_W_MAX);
+    window_ok = desc.mode == MODE_FULL ||
+                (desc.log2_w >= 4'(LOG2_W_MIN) && desc.log2_w <= 4'(LOG2_W_MAX));
 
-    codes_ok = length_ok(pilot_length) && length_ok(noise_length) &&
-        (desc.mode != MODE_DUAL || length_ok(data_length));
+    codes_ok = length_ok(noise_length) && (!name_data || length_ok(data_length)) &&
+               (!name_pilot || length_ok(pilot_length));
 
     if (RECEIVER) begin
       case (desc.source)
@@ -239,8 +342,7 @@ module sbk_sched_check
         SOURCE_SLOT1: slot_ok = slot_state[1] == SLOT_VALID && slot_owner[1] == check_ctx;
         SOURCE_JOINED:
         slot_ok = slot_state[0] == SLOT_VALID && slot_owner[0] == check_ctx &&
-                                 slot_state[1] == SLOT_VALID && slot_owner[1] == check_ctx &&
-                                 slot_joined;
+                  slot_state[1] == SLOT_VALID && slot_owner[1] == check_ctx && slot_joined;
         default: slot_ok = 1'b0;
       endcase
     end else begin
@@ -256,6 +358,7 @@ module sbk_sched_check
     else if (!source_ok) verdict = SUBMIT_BAD_SOURCE;
     else if (desc.bin_count == '0) verdict = SUBMIT_BAD_BINS;
     else if (!rate_ok) verdict = SUBMIT_BAD_RATE;
+    else if (!partition_ok) verdict = SUBMIT_BAD_PARTITION;
     else verdict = SUBMIT_ACCEPTED;
   end
 
