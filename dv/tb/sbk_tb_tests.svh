@@ -744,7 +744,7 @@ class sbk_test_runner;
     job.truth.valid = 1'b0;
 
     // one fault at a time, in the order of the status table
-    cfg = good.copy(); cfg.mode = 3'd2;                             refuse(0, cfg, SUBMIT_BAD_MODE);
+    cfg = good.copy(); cfg.mode = 3'd5;                             refuse(0, cfg, SUBMIT_BAD_MODE);
     cfg = good.copy(); cfg.mode = 3'd7;                             refuse(0, cfg, SUBMIT_BAD_MODE);
     cfg = good.copy(); cfg.k = 5'd0;                                refuse(0, cfg, SUBMIT_BAD_K);
     cfg = good.copy(); cfg.k = 5'd11;                               refuse(0, cfg, SUBMIT_BAD_K);
@@ -763,7 +763,7 @@ class sbk_test_runner;
     refuse(0, cfg, SUBMIT_BAD_RATE);
 
     // the first failing check is reported
-    cfg = good.copy(); cfg.mode = 3'd3; cfg.k = 5'd0; cfg.bin_count = 0; refuse(0, cfg, SUBMIT_BAD_MODE);
+    cfg = good.copy(); cfg.mode = 3'd6; cfg.k = 5'd0; cfg.bin_count = 0; refuse(0, cfg, SUBMIT_BAD_MODE);
     cfg = good.copy(); cfg.log2_w = 4'd2; cfg.bin_count = 8'd0;          refuse(0, cfg, SUBMIT_BAD_WINDOW);
 
     // snapshot source
