@@ -10,6 +10,13 @@ class sbk_axi_burst;
   longint unsigned due_cycle;
 endclass
 
+class sbk_axi_write;
+  bit [39:0]       address;
+  bit              error;
+  longint unsigned cycle;
+  longint unsigned due_cycle;
+endclass
+
 class sbk_axi_request;
   sbk_tag_t  tag;
   bit [39:0] lines[$];
@@ -37,6 +44,20 @@ class sbk_axi_memory;
   bit              injected;
 
   sbk_axi_burst    pending[$];
+
+  // ring writes
+  int              awready_percent   = 60;
+  int              wready_percent    = 70;
+  int              max_write_latency = 200;
+  sbk_axi_write    aw_queue[$];
+  bit [127:0]      w_beats[$];
+  bit [127:0]      w_bursts[$][$];
+  sbk_axi_write    responses[$];
+  sbk_axi_write    write_log[$];
+  bit              write_error_armed;
+  bit [39:0]       write_error_low;
+  bit [39:0]       write_error_high;
+  bit              write_error_injected;
 
   function new(virtual sbk_tb_axi_if vif, virtual sbk_tb_sys_if sys);
     this.vif = vif;
@@ -140,13 +161,19 @@ class sbk_axi_memory;
     sbk_axi_burst burst;
     sbk_tag_t     tag;
     bit           first;
+    int           reset_edges;
     forever begin
       @(posedge vif.clk);
       if (sys.core_rst_n !== 1'b1) begin
+        // outputs settle at the first edge that samples the reset
+        reset_edges++;
+        if (reset_edges > 1 && vif.arvalid === 1'b1) `SBK_ERROR(("AXI ARVALID high while the core is in reset"));
+        if (reset_edges > 1 && vif.rready === 1'b1)  `SBK_ERROR(("AXI RREADY high while the core is in reset"));
         flush();
         vif.arready <= 1'b0;
         continue;
       end
+      reset_edges = 0;
 
       if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
         if (vif.arid !== 4'd0)    `SBK_ERROR(("AXI ARID %0d, expected 0", vif.arid));
@@ -237,18 +264,108 @@ class sbk_axi_memory;
   endtask
 
   // ===========================================================================
-  // Write channels, idle in this release
+  // Write channels for the result rings
   // ===========================================================================
 
+  function void arm_write_error(bit [39:0] low, bit [39:0] high);
+    write_error_armed    = 1'b1;
+    write_error_low      = low;
+    write_error_high     = high;
+    write_error_injected = 1'b0;
+  endfunction
+
+  function bit [31:0] peek_word(bit [39:0] address);
+    bit [31:0] value;
+    for (int b = 0; b < 4; b++) value[8 * b +: 8] = peek(address + 40'(b));
+    return value;
+  endfunction
+
+  // An address and its data burst are paired in order, then answered
+  function void pair_writes();
+    sbk_axi_write write;
+    bit [127:0]   beats[$];
+    while (aw_queue.size() != 0 && w_bursts.size() != 0) begin
+      write = aw_queue.pop_front();
+      beats = w_bursts.pop_front();
+      write.due_cycle = sbk_hub::core_cycle + longint'($urandom_range(max_write_latency, 1));
+      if (write_error_armed && !write_error_injected
+          && write.address >= write_error_low && write.address <= write_error_high) begin
+        write.error          = 1'b1;
+        write_error_injected = 1'b1;
+        $display("[%0t] AXI write error injected at 0x%010h", $time, write.address);
+      end
+      if (!write.error)
+        foreach (beats[beat])
+          for (int b = 0; b < 16; b++) memory[write.address + 40'(16 * beat + b)] = beats[beat][8 * b +: 8];
+      write_log.push_back(write);
+      responses.push_back(write);
+    end
+  endfunction
+
   task automatic write_channels();
+    sbk_axi_write write;
+    int           reset_edges;
     forever begin
       @(posedge vif.clk);
-      vif.awready <= 1'b0;
-      vif.wready  <= 1'b0;
-      vif.bvalid  <= 1'b0;
-      if (sys.core_rst_n === 1'b1) begin
-        if (vif.awvalid !== 1'b0) `SBK_ERROR(("AXI AWVALID is %b, the write channels must stay idle", vif.awvalid));
-        if (vif.wvalid !== 1'b0)  `SBK_ERROR(("AXI WVALID is %b, the write channels must stay idle", vif.wvalid));
+      if (sys.core_rst_n !== 1'b1) begin
+        reset_edges++;
+        if (reset_edges > 1 && vif.awvalid === 1'b1) `SBK_ERROR(("AXI AWVALID high while the core is in reset"));
+        if (reset_edges > 1 && vif.wvalid === 1'b1)  `SBK_ERROR(("AXI WVALID high while the core is in reset"));
+        if (reset_edges > 1 && vif.bready === 1'b1)  `SBK_ERROR(("AXI BREADY high while the core is in reset"));
+        aw_queue.delete();
+        w_bursts.delete();
+        w_beats.delete();
+        responses.delete();
+        vif.awready <= 1'b0;
+        vif.wready  <= 1'b0;
+        vif.bvalid  <= 1'b0;
+        continue;
+      end
+      reset_edges = 0;
+
+      // write address
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+        if (vif.awid !== 4'd0)    `SBK_ERROR(("AXI AWID %0d, expected 0", vif.awid));
+        if (vif.awlen !== 8'd7)   `SBK_ERROR(("AXI AWLEN %0d, expected 7", vif.awlen));
+        if (vif.awsize !== 3'd4)  `SBK_ERROR(("AXI AWSIZE %0d, expected 4", vif.awsize));
+        if (vif.awburst !== 2'd1) `SBK_ERROR(("AXI AWBURST %0d, expected INCR", vif.awburst));
+        if (vif.awaddr[6:0] !== 7'h00)
+          `SBK_ERROR(("AXI write at 0x%010h is not 128-byte aligned", vif.awaddr));
+        write = new();
+        write.address = vif.awaddr;
+        write.cycle   = sbk_hub::core_cycle;
+        aw_queue.push_back(write);
+      end
+
+      // write data
+      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+        if (vif.wstrb !== 16'hFFFF) `SBK_ERROR(("AXI WSTRB 0x%04h on a ring write, expected every byte", vif.wstrb));
+        w_beats.push_back(vif.wdata);
+        if (vif.wlast === 1'b1) begin
+          if (w_beats.size() != 8) `SBK_ERROR(("AXI write burst of %0d beats, expected 8", w_beats.size()));
+          w_bursts.push_back(w_beats);
+          w_beats.delete();
+        end else if (w_beats.size() >= 8) begin
+          `SBK_ERROR(("AXI write burst without WLAST on beat 8"));
+        end
+      end
+
+      // write response taken
+      if (vif.bvalid === 1'b1 && vif.bready === 1'b1) void'(responses.pop_front());
+      pair_writes();
+
+      vif.awready <= ($urandom_range(99, 0) < awready_percent);
+      vif.wready  <= ($urandom_range(99, 0) < wready_percent);
+      if (vif.bvalid === 1'b1 && vif.bready !== 1'b1) begin
+        vif.bvalid <= 1'b1;
+      end else if (responses.size() != 0 && responses[0].due_cycle <= sbk_hub::core_cycle
+                   && $urandom_range(99, 0) < 70) begin
+        vif.bvalid <= 1'b1;
+        vif.bid    <= 4'd0;
+        vif.bresp  <= responses[0].error ? 2'b10 : 2'b00;
+      end else begin
+        vif.bvalid <= 1'b0;
+        vif.bresp  <= 2'($urandom);
       end
     end
   endtask

@@ -36,6 +36,22 @@ bind `SBK_TB_TOP sbk_tb_job_monitor u_tb_job_monitor (
   .bin_commit (job_bus.bin_commit)
 );
 
+bind `SBK_TB_TOP sbk_tb_slot_monitor u_tb_slot_monitor (
+  .clk   (core_clk),
+  .rst_n (core_rst_n),
+  .valid (slot_bus.valid),
+  .ready (slot_bus.ready),
+  .cmd   (slot_bus.cmd)
+);
+
+bind `SBK_TB_TOP sbk_tb_plane_monitor u_tb_plane_monitor (
+  .clk   (core_clk),
+  .rst_n (core_rst_n),
+  .valid (plane_bus.hdr_valid),
+  .ready (plane_bus.hdr_ready),
+  .hdr   (plane_bus.hdr)
+);
+
 `ifdef SBK_TB_RX
 bind sbk_top_rx sbk_tb_link_monitor u_tb_link_monitor (
   .clk    (core_clk),

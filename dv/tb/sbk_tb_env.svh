@@ -8,11 +8,13 @@ class sbk_env;
   sbk_axi_memory        axi;
   sbk_fe_driver         fe;
   sbk_scoreboard        sb;
+  sbk_rings             rings;
   bit                   offload;
 
   sbk_code_set          code_sets[CODE_SETS];
   int                   next_job[CTX];
   int                   record_count[CTX];
+  int                   lost_records[CTX];
   bit [39:0]            next_base;
   longint unsigned      record_limit = 64'd20_000_000;
 
@@ -24,6 +26,7 @@ class sbk_env;
     sb  = new();
     if (offload) axi = new(axi_vif, sys);
     else         fe  = new(fe_vif, sys);
+    rings = new(sys, apb, axi, offload);
     next_base = 40'h08_0000_0000 + 40'($urandom_range(4095, 0));
   endfunction
 
@@ -58,7 +61,14 @@ class sbk_env;
     if (value[7:0] !== 8'(LOG2_N) || value[15:8] !== 8'(LOG2_W_MAX) || value[16] !== offload)
       `SBK_ERROR(("BUILD reads 0x%08h, expected log2 N %0d, log2 W max %0d, build %0d",
                   value, LOG2_N, LOG2_W_MAX, offload));
-    apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+    software_setup();
+  endtask
+
+  // Rings and interrupts as a driver sets them up after every core reset
+  task automatic software_setup(int ring_log2 = -1, bit [CTX-1:0] irq_enable = '1);
+    rings.setup_all(ring_log2);
+    rings.irq_enable = irq_enable;
+    apb.write_ok(REG_IRQ_ENABLE, 32'(irq_enable));
   endtask
 
   // State that a core reset returns to reset values
@@ -66,10 +76,14 @@ class sbk_env;
     foreach (code_sets[s]) code_sets[s] = null;
     foreach (next_job[c]) next_job[c] = 0;
     foreach (record_count[c]) record_count[c] = 0;
+    foreach (lost_records[c]) lost_records[c] = 0;
     for (int c = 0; c < CTX; c++) sb.pending[c].delete();
     sbk_hub::records.delete();
     sbk_hub::results.delete();
     sbk_hub::bin_events.delete();
+    sbk_hub::slots.delete();
+    sbk_hub::plane_headers.delete();
+    rings.forget();
     if (offload) axi.flush();
   endfunction
 
@@ -366,23 +380,24 @@ class sbk_env;
   // Records
   // ===========================================================================
 
+  // Next record from the rings, compared with the model. The copy carried on
+  // record_bus is a cross-check only.
   task automatic wait_record(output sbk_job job);
-    longint unsigned begin_cycle;
-    sbk_record_t     record;
+    bit [31:0]       words[RECORD_WORDS];
+    int              ctx;
     longint unsigned cycle;
-    begin_cycle = sbk_hub::core_cycle;
-    while (sbk_hub::records.size() == 0) begin
-      @(posedge sys.core_clk);
-      if (sbk_hub::core_cycle - begin_cycle > record_limit)
-        $fatal(1, "%s: no record within %0d core cycles, %0d jobs outstanding",
-               sb.test_name, record_limit, sb.outstanding());
-    end
-    record = sbk_hub::records.pop_front();
-    cycle  = sbk_hub::core_cycle;
-    void'(sb.check_record(record, cycle, job));
+
+    rings.wait_any(record_limit, ctx);
+    if (ctx < 0)
+      $fatal(1, "%s: no record within %0d core cycles, %0d jobs outstanding",
+             sb.test_name, record_limit, sb.outstanding());
+    rings.take(ctx, words);
+    cycle = sbk_hub::core_cycle;
+    void'(sb.check_words(ctx, words, cycle, job));
+    cross_check_bus(ctx, words);
     if (job == null) return;
     record_count[job.ctx]++;
-    check_record_registers(job);
+    check_record_count(job.ctx);
     sb.drop_results(job);
   endtask
 
@@ -391,44 +406,43 @@ class sbk_env;
     repeat (count) wait_record(job);
   endtask
 
-  // RECORD_COUNT, RECORD0-31 and the interrupt of the record's context. A
-  // record that already differs from the model is compared with the bus copy,
-  // so each fault is reported once.
-  task automatic check_record_registers(sbk_job job);
-    bit [15:0] block;
-    bit [31:0] value;
-    bit        newer;
-    block = CTX_BASE + CTX_STRIDE * 16'(job.ctx);
-    repeat (4) @(posedge sys.core_clk);
-
-    apb.read_ok(REG_IRQ_STATUS, value);
-    if (!value[job.ctx]) `SBK_ERROR(("IRQ_STATUS 0x%0h lacks ctx %0d after its record", value, job.ctx));
-    if (sys.irq[job.ctx] !== 1'b1) `SBK_ERROR(("irq[%0d] is %b after a record with the interrupt enabled",
-                                                job.ctx, sys.irq[job.ctx]));
-
-    apb.read_ok(block + CTX_RECORD_COUNT, value);
-    newer = 1'b0;
-    foreach (sbk_hub::records[i]) newer |= (sbk_hub::records[i].ctx == 2'(job.ctx));
-    if (!newer && value !== 32'(record_count[job.ctx]))
-      `SBK_ERROR(("ctx %0d RECORD_COUNT %0d, expected %0d", job.ctx, value, record_count[job.ctx]));
-
-    for (int w = 0; w < RECORD_WORDS && !newer; w++) begin
-      apb.read_ok(block + CTX_RECORD + 16'(4 * w), value);
-      foreach (sbk_hub::records[i]) newer |= (sbk_hub::records[i].ctx == 2'(job.ctx));
-      if (!newer && job.matched && value !== job.expected[w])
-        `SBK_ERROR(("%s: seed %0d ctx %0d job %0d RECORD%0d reads 0x%08h, model 0x%08h",
-                    sb.test_name, sb.seed, job.ctx, job.number, w, value, job.expected[w]));
-      if (!newer && !job.matched && value !== job.got[w])
-        `SBK_ERROR(("%s: ctx %0d job %0d RECORD%0d reads 0x%08h, the record bus carried 0x%08h",
-                    sb.test_name, job.ctx, job.number, w, value, job.got[w]));
+  function void cross_check_bus(int ctx, bit [31:0] words[RECORD_WORDS]);
+    bit [31:0] bus[RECORD_WORDS];
+    foreach (sbk_hub::records[i]) begin
+      if (sbk_hub::records[i].ctx != 2'(ctx)) continue;
+      sbk_scoreboard::record_words(sbk_hub::records[i], bus);
+      sbk_hub::records.delete(i);
+      for (int w = 0; w < RECORD_WORDS; w++)
+        if (bus[w] !== words[w]) begin
+          `SBK_ERROR(("%s: ctx %0d ring entry word %0d is 0x%08h, record_bus carried 0x%08h",
+                      sb.test_name, ctx, w, words[w], bus[w]));
+          break;
+        end
+      return;
     end
+    `SBK_ERROR(("%s: ctx %0d ring entry with no record on record_bus", sb.test_name, ctx));
+  endfunction
 
-    // clear the interrupt status bit
-    apb.write_ok(REG_IRQ_STATUS, 32'(1 << job.ctx));
-    foreach (sbk_hub::records[i]) newer |= (sbk_hub::records[i].ctx == 2'(job.ctx));
-    apb.read_ok(REG_IRQ_STATUS, value);
-    if (!newer && value[job.ctx]) `SBK_ERROR(("IRQ_STATUS bit %0d stays set after its W1C write", job.ctx));
-    if (!newer && sys.irq[job.ctx] !== 1'b0) `SBK_ERROR(("irq[%0d] stays high after its W1C write", job.ctx));
+  // Record left on record_bus by a job whose ring write failed
+  function bit drop_bus_record(int ctx);
+    foreach (sbk_hub::records[i])
+      if (sbk_hub::records[i].ctx == 2'(ctx)) begin
+        sbk_hub::records.delete(i);
+        return 1'b1;
+      end
+    return 1'b0;
+  endfunction
+
+  // RECORD_COUNT of a context once its ring is read to the head
+  task automatic check_record_count(int ctx);
+    bit [31:0] value;
+    bit [15:0] now_head;
+    // whether a failed ring write counts is left open, so such a context is skipped
+    if (rings.head[ctx] != rings.tail[ctx] || lost_records[ctx] != 0) return;
+    apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(ctx) + CTX_RECORD_COUNT, value);
+    rings.read_head(ctx, now_head);
+    if (now_head == rings.head[ctx] && value !== 32'(record_count[ctx]))
+      `SBK_ERROR(("ctx %0d RECORD_COUNT %0d, expected %0d", ctx, value, record_count[ctx]));
   endtask
 
   // Queue occupancy of a context

@@ -182,6 +182,7 @@ class sbk_job;
   bit              expect_axi_error;
   int              fail_bin;
   bit              expect_retry;
+  sbk_status_e     end_status = STATUS_OK;
   longint unsigned submit_cycle;
   longint unsigned record_cycle;
   bit [31:0]       expected[RECORD_WORDS];

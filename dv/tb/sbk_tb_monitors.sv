@@ -119,3 +119,53 @@ module sbk_tb_link_monitor (
 );
   always @(posedge clk) sbk_tb_pkg::sbk_hub::linked = (rst_n === 1'b1) && (linked === 1'b1);
 endmodule
+
+// =============================================================================
+// Slot commands accepted by the sequencer
+// =============================================================================
+
+module sbk_tb_slot_monitor
+  import sbk_pkg::*;
+(
+  input logic          clk,
+  input logic          rst_n,
+  input logic          valid,
+  input logic          ready,
+  input sbk_slot_cmd_t cmd
+);
+  sbk_tb_pkg::sbk_slot_event_t entry;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && valid === 1'b1 && ready === 1'b1) begin
+      entry.cycle   = sbk_tb_pkg::sbk_hub::core_cycle;
+      entry.tag     = cmd.tag;
+      entry.safe    = cmd.safe;
+      entry.new_job = cmd.new_job;
+      sbk_tb_pkg::sbk_hub::slots.push_back(entry);
+    end
+  end
+endmodule
+
+// =============================================================================
+// Bin headers taken by the combiner
+// =============================================================================
+
+module sbk_tb_plane_monitor
+  import sbk_pkg::*;
+(
+  input logic         clk,
+  input logic         rst_n,
+  input logic         valid,
+  input logic         ready,
+  input sbk_bin_hdr_t hdr
+);
+  sbk_tb_pkg::sbk_plane_event_t entry;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && valid === 1'b1 && ready === 1'b1) begin
+      entry.cycle = sbk_tb_pkg::sbk_hub::core_cycle;
+      entry.tag   = hdr.tag;
+      sbk_tb_pkg::sbk_hub::plane_headers.push_back(entry);
+    end
+  end
+endmodule

@@ -50,8 +50,29 @@ package sbk_tb_pkg;
   localparam bit [15:0] CTX_SUBMIT       = 16'h040;
   localparam bit [15:0] CTX_SUBMIT_STAT  = 16'h044;
   localparam bit [15:0] CTX_QUEUE        = 16'h048;
+  localparam bit [15:0] CTX_ABORT        = 16'h04C;
+  localparam bit [15:0] CTX_SETUP        = 16'h050;
   localparam bit [15:0] CTX_RECORD_COUNT = 16'h054;
-  localparam bit [15:0] CTX_RECORD       = 16'h080;
+  localparam bit [15:0] CTX_TIMEOUT      = 16'h058;
+  localparam bit [15:0] CTX_CODE_PART    = 16'h05C;
+  localparam bit [15:0] CTX_SLOT_PART    = 16'h060;
+  localparam bit [15:0] CTX_WINDOW_FIRST = 16'h064;
+  localparam bit [15:0] CTX_WINDOW_LAST  = 16'h068;
+  localparam bit [15:0] CTX_RING_BASE_LO = 16'h06C;
+  localparam bit [15:0] CTX_RING_BASE_HI = 16'h070;
+  localparam bit [15:0] CTX_RING_SIZE    = 16'h074;
+  localparam bit [15:0] CTX_RING_HEAD    = 16'h078;
+  localparam bit [15:0] CTX_RING_TAIL    = 16'h07C;
+  localparam bit [15:0] CTX_RING_ERROR   = 16'h080;
+  localparam bit [15:0] CTX_SLOT_COUNT   = 16'h084;
+  localparam bit [15:0] CTX_BIN_COUNT    = 16'h088;
+  localparam bit [15:0] CTX_HYPOTHESES   = 16'h08C;
+  localparam bit [15:0] CTX_ACCESSES     = 16'h090;
+
+  // on-chip rings of the receiver build
+  localparam bit [15:0] RING_WINDOW      = 16'h1000;
+  localparam bit [15:0] RING_CTX_STRIDE  = 16'h0400;
+  localparam int        RING_RX_LOG2_MAX = 3;
 
   localparam bit [31:0] ID_VALUE         = 32'h53424B41;
   localparam int        CODE_SET_WORDS   = 325;
@@ -88,15 +109,29 @@ package sbk_tb_pkg;
     bit       whole_job;
   } sbk_kill_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    sbk_tag_t        tag;
+    bit              safe;
+    bit              new_job;
+  } sbk_slot_event_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    sbk_tag_t        tag;
+  } sbk_plane_event_t;
+
   class sbk_hub;
-    static longint unsigned core_cycle;
-    static sbk_record_t     records[$];
-    static sbk_result_t     results[$];
-    static sbk_bin_event_t  bin_events[$];
-    static sbk_read_req_t   requests[$];
-    static sbk_kill_t       kills[$];
-    static bit              linked;
-    static int              errors;
+    static longint unsigned  core_cycle;
+    static sbk_record_t      records[$];
+    static sbk_result_t      results[$];
+    static sbk_bin_event_t   bin_events[$];
+    static sbk_read_req_t    requests[$];
+    static sbk_kill_t        kills[$];
+    static sbk_slot_event_t  slots[$];
+    static sbk_plane_event_t plane_headers[$];
+    static bit               linked;
+    static int               errors;
 
     // Work of this tag was named by a kill pulse
     static function bit killed(sbk_tag_t tag);
@@ -121,6 +156,7 @@ package sbk_tb_pkg;
 `include "sbk_tb_axi.svh"
 `include "sbk_tb_fe.svh"
 `include "sbk_tb_scoreboard.svh"
+`include "sbk_tb_ring.svh"
 `include "sbk_tb_env.svh"
 `include "sbk_tb_tests.svh"
 

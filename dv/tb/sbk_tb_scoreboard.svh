@@ -21,7 +21,8 @@ class sbk_scoreboard;
     cp_k:        coverpoint k        { bins one = {1}; bins some = {[2:9]}; bins ten = {10};
                                        bins beyond_ten = {[11:20]}; }
     cp_window:   coverpoint log2_w   { bins smallest = {6}; bins wider = {[7:11]}; }
-    cp_status:   coverpoint status   { bins ok = {0}; bins axi_error = {3}; }
+    cp_status:   coverpoint status   { bins ok = {0}; bins aborted = {1}; bins timeout = {2};
+                                       bins axi_error = {3}; bins flushed = {4}; }
     cp_retries:  coverpoint retries  { bins none = {0}; bins retried = {[1:255]}; }
     cp_crossing: coverpoint crossing;
     cp_wrapped:  coverpoint wrapped;
@@ -78,12 +79,32 @@ class sbk_scoreboard;
   // Model run
   // ===========================================================================
 
-  function void predict(sbk_job job);
+  // A job ended by an abort or a timeout is predicted up to the failing bin
+  // that its record names, which job_bus must confirm.
+  function void predict(sbk_job job, bit [31:0] got[RECORD_WORDS]);
     sbk_job_cfg cfg;
     int         sets[3];
     int         status;
 
+    if (job.end_status == STATUS_FLUSHED) begin
+      foreach (job.expected[w]) job.expected[w] = '0;
+      job.expected[0][1:0]   = 2'(job.ctx);
+      job.expected[0][15:8]  = 8'(job.number);
+      job.expected[0][19:16] = STATUS_FLUSHED;
+      return;
+    end
+
     cfg = job.cfg.copy();
+    if (job.end_status inside {STATUS_ABORTED, STATUS_TIMEOUT}) begin
+      job.fail_bin = int'(got[1][15:8]);
+      if (job.fail_bin >= int'(job.cfg.bin_count))
+        `SBK_ERROR(("%s: ctx %0d job %0d record names failing bin %0d of %0d bins",
+                    test_name, job.ctx, job.number, job.fail_bin, job.cfg.bin_count));
+      if (committed_bins(job) != job.fail_bin)
+        `SBK_ERROR(("%s: ctx %0d job %0d record names failing bin %0d, job_bus committed %0d bins",
+                    test_name, job.ctx, job.number, job.fail_bin, committed_bins(job)));
+      cfg.bin_count = 8'(job.fail_bin);
+    end
     if (job.expect_axi_error) cfg.bin_count = 8'(job.fail_bin);
 
     sbk_model_init(LOG2_N);
@@ -103,9 +124,14 @@ class sbk_scoreboard;
     status = sbk_model_run_job(job.ctx, job.number);
     for (int w = 0; w < RECORD_WORDS; w++) job.expected[w] = sbk_model_record_word(w);
 
-    // a failed read ends the job at the failing bin with the earlier bins committed
+    // a failed read, an abort or a timeout ends the job at the failing bin
+    // with the earlier bins committed
     if (job.expect_axi_error) begin
       job.expected[0][19:16] = STATUS_AXI_ERROR;
+      job.expected[1][15:8]  = 8'(job.fail_bin);
+    end
+    if (job.end_status inside {STATUS_ABORTED, STATUS_TIMEOUT}) begin
+      job.expected[0][19:16] = job.end_status;
       job.expected[1][15:8]  = 8'(job.fail_bin);
     end
 
@@ -122,21 +148,33 @@ class sbk_scoreboard;
   // Record comparison
   // ===========================================================================
 
-  function bit check_record(sbk_record_t record, longint unsigned cycle, output sbk_job job);
-    bit [31:0] got[RECORD_WORDS];
-    int        first_wrong;
+  // Bins of a job committed on job_bus
+  static function int committed_bins(sbk_job job);
+    int count;
+    count = 0;
+    foreach (sbk_hub::bin_events[i])
+      if (sbk_hub::bin_events[i].tag.ctx == 2'(job.ctx) && sbk_hub::bin_events[i].tag.job == 8'(job.number)
+          && !sbk_hub::bin_events[i].tag.noise && sbk_hub::bin_events[i].commit)
+        count++;
+    return count;
+  endfunction
+
+  // Ring entry of a context against the model's record of its oldest job
+  function bit check_words(int ctx, bit [31:0] got[RECORD_WORDS], longint unsigned cycle,
+                           output sbk_job job);
+    int first_wrong;
 
     job = null;
-    if (pending[record.ctx].size() == 0) begin
-      `SBK_ERROR(("%s: unexpected record for ctx %0d job %0d", test_name, record.ctx, record.job));
+    if (pending[ctx].size() == 0) begin
+      `SBK_ERROR(("%s: unexpected record in the ring of ctx %0d: job %0d status %0d", test_name, ctx,
+                  got[0][15:8], got[0][19:16]));
       mismatches++;
       return 1'b0;
     end
-    job = pending[record.ctx].pop_front();
+    job = pending[ctx].pop_front();
     job.record_cycle = cycle;
-    record_words(record, got);
     job.got = got;
-    predict(job);
+    predict(job, got);
 
     first_wrong = -1;
     for (int w = RECORD_WORDS - 1; w >= 0; w--) if (got[w] !== job.expected[w]) first_wrong = w;

@@ -85,7 +85,8 @@ class sbk_test_runner;
     if (env.sb.outstanding() != 0)
       `SBK_ERROR(("%s: %0d accepted jobs never produced a record", name, env.sb.outstanding()));
     if (sbk_hub::records.size() != 0)
-      `SBK_ERROR(("%s: %0d records were not expected", name, sbk_hub::records.size()));
+      `SBK_ERROR(("%s: %0d records on record_bus were never read from a ring", name, sbk_hub::records.size()));
+    env.rings.check_drained(name);
     if (checks == 0)
       `SBK_ERROR(("%s: the test checked nothing", name));
     if (sbk_hub::errors != 0 || env.sb.mismatches != 0 || env.sb.truth_failures != 0)
@@ -662,11 +663,17 @@ class sbk_test_runner;
     if (value !== ID_VALUE) `SBK_ERROR(("ID reads 0x%08h after a core reset", value));
     env.apb.read_ok(REG_IRQ_ENABLE, value);
     if (value !== 32'h0) `SBK_ERROR(("IRQ_ENABLE reads 0x%08h after a core reset, expected 0", value));
+    env.apb.read_ok(REG_IRQ_STATUS, value);
+    if (value !== 32'h0) `SBK_ERROR(("IRQ_STATUS reads 0x%08h after a core reset, expected 0", value));
     for (int c = 0; c < CTX; c++) begin
       env.apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(c) + CTX_RECORD_COUNT, value);
       if (value !== 32'h0) `SBK_ERROR(("ctx %0d RECORD_COUNT %0d after a core reset", c, value));
+      env.apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(c) + CTX_RING_HEAD, value);
+      if (value !== 32'h0) `SBK_ERROR(("ctx %0d RING_HEAD %0d after a core reset", c, value));
+      env.apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(c) + CTX_QUEUE, value);
+      if (value !== 32'h0) `SBK_ERROR(("ctx %0d QUEUE 0x%08h after a core reset", c, value));
     end
-    env.apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+    env.software_setup();
     checks++;
   endtask
 
@@ -1209,8 +1216,6 @@ class sbk_test_runner;
     longint unsigned released;
     longint unsigned first_read;
     int              old_bursts;
-    bit [31:0]       unused;
-    bit              error;
 
     if (!offload) $fatal(1, "reset_outstanding runs in the offload build");
     // old bursts return late in the drain window, after the new submission
@@ -1242,7 +1247,7 @@ class sbk_test_runner;
     // a pilot job needs only two sets, so it is queued early in the drain window
     load_set_at_once(SET_L5_PILOT, l5_pilot);
     load_set_at_once(SET_NOISE, noise_code);
-    env.apb.transfer(1'b1, REG_IRQ_ENABLE, 32'hF, unused, error, 1'b1);
+    env.software_setup();
     cfg = new();
     if (!cfg.randomize() with { bin_count == 2; log2_w == LOG2_W_MIN; })
       $fatal(1, "job configuration does not randomize");
