@@ -33,7 +33,18 @@ module sbk_top_checker
   input logic                 rready,
   input logic                 rlast,
   input logic                 awvalid,
+  input logic                 awready,
+  input logic [3:0]           awid,
+  input logic [39:0]          awaddr,
+  input logic [7:0]           awlen,
+  input logic [2:0]           awsize,
+  input logic [1:0]           awburst,
   input logic                 wvalid,
+  input logic                 wready,
+  input logic [127:0]         wdata,
+  input logic [15:0]          wstrb,
+  input logic                 wlast,
+  input logic                 bvalid,
   input logic                 bready,
 
   // snap_bus
@@ -194,11 +205,16 @@ module sbk_top_checker
                       else sbk_tb_pkg::sbk_hub::fail("sbk_top_checker: a_ar_shape failed");
     a_r_ready:        assert property (p_when(settled_q, rready))
                       else sbk_tb_pkg::sbk_hub::fail("sbk_top_checker: a_r_ready failed");
-    a_w_idle:         assert property (p_when(settled_q, !awvalid && !wvalid))
-                      else sbk_tb_pkg::sbk_hub::fail("sbk_top_checker: a_w_idle failed");
+    a_aw_hold:        assert property (p_hold(awvalid, awready, {awid, awaddr, awlen, awsize, awburst}))
+                      else sbk_tb_pkg::sbk_hub::fail("sbk_top_checker: a_aw_hold failed");
+    a_aw_shape:       assert property (p_when(awvalid, awid == 4'd0 && awlen == 8'd7 && awsize == 3'd4
+                                                          && awburst == 2'd1 && awaddr[6:0] == 7'h00))
+                      else sbk_tb_pkg::sbk_hub::fail("sbk_top_checker: a_aw_shape failed");
+    a_w_hold:         assert property (p_hold(wvalid, wready, {wdata, wstrb, wlast}))
+                      else sbk_tb_pkg::sbk_hub::fail("sbk_top_checker: a_w_hold failed");
     a_outstanding:    assert property (p_when(1'b1, outstanding <= 16))
                       else sbk_tb_pkg::sbk_hub::fail("sbk_top_checker: a_outstanding failed");
-    a_axi_reset:      assert property (p_in_reset(!arvalid && !rready))
+    a_axi_reset:      assert property (p_in_reset(!arvalid && !rready && !awvalid && !wvalid && !bready))
                       else sbk_tb_pkg::sbk_hub::fail("sbk_top_checker: a_axi_reset failed");
 
     // Bursts from before a reset may still return, so the count stops at 0

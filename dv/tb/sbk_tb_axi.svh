@@ -161,19 +161,13 @@ class sbk_axi_memory;
     sbk_axi_burst burst;
     sbk_tag_t     tag;
     bit           first;
-    int           reset_edges;
     forever begin
       @(posedge vif.clk);
       if (sys.core_rst_n !== 1'b1) begin
-        // outputs settle at the first edge that samples the reset
-        reset_edges++;
-        if (reset_edges > 1 && vif.arvalid === 1'b1) `SBK_ERROR(("AXI ARVALID high while the core is in reset"));
-        if (reset_edges > 1 && vif.rready === 1'b1)  `SBK_ERROR(("AXI RREADY high while the core is in reset"));
         flush();
         vif.arready <= 1'b0;
         continue;
       end
-      reset_edges = 0;
 
       if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
         if (vif.arid !== 4'd0)    `SBK_ERROR(("AXI ARID %0d, expected 0", vif.arid));
@@ -304,14 +298,9 @@ class sbk_axi_memory;
 
   task automatic write_channels();
     sbk_axi_write write;
-    int           reset_edges;
     forever begin
       @(posedge vif.clk);
       if (sys.core_rst_n !== 1'b1) begin
-        reset_edges++;
-        if (reset_edges > 1 && vif.awvalid === 1'b1) `SBK_ERROR(("AXI AWVALID high while the core is in reset"));
-        if (reset_edges > 1 && vif.wvalid === 1'b1)  `SBK_ERROR(("AXI WVALID high while the core is in reset"));
-        if (reset_edges > 1 && vif.bready === 1'b1)  `SBK_ERROR(("AXI BREADY high while the core is in reset"));
         aw_queue.delete();
         w_bursts.delete();
         w_beats.delete();
@@ -321,7 +310,6 @@ class sbk_axi_memory;
         vif.bvalid  <= 1'b0;
         continue;
       end
-      reset_edges = 0;
 
       // write address
       if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
