@@ -36,6 +36,22 @@ bind `SBK_TB_TOP sbk_tb_job_monitor u_tb_job_monitor (
   .bin_commit (job_bus.bin_commit)
 );
 
+bind `SBK_TB_TOP sbk_tb_slot_monitor u_tb_slot_monitor (
+  .clk   (core_clk),
+  .rst_n (core_rst_n),
+  .valid (slot_bus.valid),
+  .ready (slot_bus.ready),
+  .cmd   (slot_bus.cmd)
+);
+
+bind `SBK_TB_TOP sbk_tb_plane_monitor u_tb_plane_monitor (
+  .clk   (core_clk),
+  .rst_n (core_rst_n),
+  .valid (plane_bus.hdr_valid),
+  .ready (plane_bus.hdr_ready),
+  .hdr   (plane_bus.hdr)
+);
+
 `ifdef SBK_TB_RX
 bind sbk_top_rx sbk_tb_link_monitor u_tb_link_monitor (
   .clk    (core_clk),
@@ -94,7 +110,18 @@ bind `SBK_TB_TOP sbk_top_checker #(
   .rready            (1'b1),
   .rlast             (1'b0),
   .awvalid           (1'b0),
+  .awready           (1'b0),
+  .awid              (4'd0),
+  .awaddr            (40'd0),
+  .awlen             (8'd7),
+  .awsize            (3'd4),
+  .awburst           (2'd1),
   .wvalid            (1'b0),
+  .wready            (1'b0),
+  .wdata             (128'd0),
+  .wstrb             (16'hFFFF),
+  .wlast             (1'b0),
+  .bvalid            (1'b0),
   .bready            (1'b0),
 `else
   .arvalid           (m_axi_arvalid),
@@ -108,7 +135,18 @@ bind `SBK_TB_TOP sbk_top_checker #(
   .rready            (m_axi_rready),
   .rlast             (m_axi_rlast),
   .awvalid           (m_axi_awvalid),
+  .awready           (m_axi_awready),
+  .awid              (m_axi_awid),
+  .awaddr            (m_axi_awaddr),
+  .awlen             (m_axi_awlen),
+  .awsize            (m_axi_awsize),
+  .awburst           (m_axi_awburst),
   .wvalid            (m_axi_wvalid),
+  .wready            (m_axi_wready),
+  .wdata             (m_axi_wdata),
+  .wstrb             (m_axi_wstrb),
+  .wlast             (m_axi_wlast),
+  .bvalid            (m_axi_bvalid),
   .bready            (m_axi_bready),
 `endif
   .snap_req_valid    (snap_bus.req_valid),
