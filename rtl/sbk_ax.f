@@ -3,6 +3,7 @@ rtl/fft/sbk_fft_pkg.sv
 rtl/wipe/sbk_wipe_pkg.sv
 rtl/xmul/sbk_xmul_pkg.sv
 rtl/comb/sbk_comb_pkg.sv
+rtl/regs/sbk_regs_pkg.sv
 rtl/if/sbk_apb_if.sv
 rtl/if/sbk_axi_rd_if.sv
 rtl/if/sbk_axi_wr_if.sv
@@ -65,4 +66,5 @@ rtl/peak/sbk_peak_threshold.sv
 rtl/sched/sbk_sched.sv
 rtl/sched/sbk_sched_check.sv
 rtl/regs/sbk_regs.sv
+rtl/regs/sbk_regs_ring_ax.sv
 rtl/top/sbk_top_ax.sv

@@ -1,9 +1,10 @@
 // =============================================================================
-// sbk_regs.sv : APB register map, submissions and records
+// sbk_regs.sv : APB register map, contexts and result rings
 // =============================================================================
 
 module sbk_regs
   import sbk_pkg::*;
+  import sbk_regs_pkg::*;
 #(
     parameter bit RECEIVER = 1'b1
 ) (
@@ -19,69 +20,24 @@ module sbk_regs
     output logic               [CTX-1:0] irq
 );
 
-  localparam logic [31:0] ID_VALUE = 32'h5342_4B41;
   localparam int WORD_ADDR_W = 9;
   localparam int LAST_WORD = 324;
   localparam int DESC_IDX_W = $clog2(DESC_WORDS);
-  localparam int REC_IDX_W = $clog2(RECORD_WORDS);
   localparam int STATUS_W = $bits(sbk_submit_e);
-  localparam int PHASE_FIELD_W = 14;
+  localparam int PAGE_FIELD_W = AXI_ADDR_W - PAGE_W;
+  localparam int RING_READ_WAIT = 2;
+  localparam int RING_WAIT_W = $clog2(RING_READ_WAIT + 1);
 
-  // ===========================================================================
-  // Register offsets
-  // ===========================================================================
-
-  localparam logic [7:0] ADDR_ID = 8'h00;
-  localparam logic [7:0] ADDR_BUILD = 8'h04;
-  localparam logic [7:0] ADDR_STATUS = 8'h08;
-  localparam logic [7:0] ADDR_CODE_SEL = 8'h0C;
-  localparam logic [7:0] ADDR_CODE_DATA = 8'h10;
-  localparam logic [7:0] ADDR_IRQ_STATUS = 8'h14;
-  localparam logic [7:0] ADDR_IRQ_ENABLE = 8'h18;
-  localparam logic [7:0] ADDR_CAPTURE = 8'h20;
-  localparam logic [7:0] ADDR_SLOT_STATUS = 8'h24;
-  localparam logic [7:0] ADDR_SLOT0_FIRST = 8'h28;
-  localparam logic [7:0] ADDR_SLOT1_FIRST = 8'h2C;
-  localparam logic [7:0] ADDR_DROPPED = 8'h30;
-
-  localparam logic [7:0] ADDR_SUBMIT = 8'h40;
-  localparam logic [7:0] ADDR_SUBMIT_STATUS = 8'h44;
-  localparam logic [7:0] ADDR_QUEUE = 8'h48;
-  localparam logic [7:0] ADDR_RECORD_COUNT = 8'h54;
+  localparam logic [3:0] RING_WINDOW = 4'h1;
 
   typedef enum logic [2:0] {
     APB_IDLE,
     APB_HELD,
+    APB_RING,
     APB_SUBMIT,
     APB_CAPTURE,
     APB_CODE
   } apb_state_e;
-
-  // ===========================================================================
-  // Record layout
-  // ===========================================================================
-
-  function automatic logic [RECORD_WORDS-1:0][31:0] record_words(input sbk_record_t record);
-    logic [ RECORD_WORDS-1:0][31:0] words;
-    logic [PHASE_FIELD_W-1:0]       phase;
-    words    = '0;
-    words[0] = {record.retries, record.peak_count, record.status, record.job,
-                6'b0, record.ctx};
-    words[1] = {16'b0, record.fail_bin, record.bins_done};
-    words[2] = record.noise_mean;
-    words[3] = record.threshold;
-    words[4] = record.above;
-    words[5] = record.hypotheses;
-    words[6] = record.accesses;
-    for (int p = 0; p < PEAKS; p++) begin
-      words[8+3*p]       = record.peaks[p].stat;
-      phase              = '0;
-      phase[PHASE_W-1:0] = record.peaks[p].phase;
-      words[9+3*p]       = {8'b0, record.peaks[p].bin, 2'b0, phase};
-      words[10+3*p]      = record.peaks[p].combination;
-    end
-    return words;
-  endfunction
 
   // ===========================================================================
   // Address decode
@@ -94,7 +50,7 @@ module sbk_regs
   logic             context_block;
   logic [CTX_W-1:0] block_ctx;
   logic             desc_hit;
-  logic             record_hit;
+  logic             ring_hit;
 
   assign access        = apb.psel && apb.penable && !apb.pready;
   assign block_index   = apb.paddr[15:8];
@@ -103,7 +59,7 @@ module sbk_regs
   assign context_block = block_index >= 8'd1 && block_index <= 8'(CTX);
   assign block_ctx     = CTX_W'(block_index - 8'd1);
   assign desc_hit      = context_block && offset[7:6] == 2'b00;
-  assign record_hit    = context_block && offset[7];
+  assign ring_hit      = RECEIVER && apb.paddr[15:12] == RING_WINDOW;
 
   // ===========================================================================
   // Register state
@@ -114,65 +70,219 @@ module sbk_regs
   logic        [WORD_ADDR_W-1:0]                       code_sel_word;
   logic        [        CTX-1:0]                       irq_status;
   logic        [        CTX-1:0]                       irq_enable;
+  logic                                                irq_master;
   logic        [        CTX-1:0][DESC_WORDS-1:0][31:0] desc_words;
   logic        [        CTX-1:0][  STATUS_W-1:0]       submit_status;
   logic        [        CTX-1:0][     JOB_W-1:0]       submit_job;
-  logic        [        CTX-1:0][          31:0]       record_count;
-  sbk_record_t [        CTX-1:0]                       record_last;
-  logic                                                record_ready;
   logic        [      CTX_W-1:0]                       submit_ctx;
+
+  // context setup
+  logic        [        CTX-1:0][  WEIGHT_W-1:0]       weight;
+  logic        [        CTX-1:0]                       high_priority;
+  logic        [        CTX-1:0][ TIMEOUT_W-1:0]       timeout;
+  logic        [        CTX-1:0][ CODE_SETS-1:0]       code_part;
+  logic        [        CTX-1:0][           1:0]       slot_part;
+  logic        [        CTX-1:0][PAGE_FIELD_W-1:0]     window_first;
+  logic        [        CTX-1:0][PAGE_FIELD_W-1:0]     window_last;
+  logic        [        CTX-1:0]                       abort_pending;
+
+  // rings
+  logic        [        CTX-1:0][ RING_BASE_W-1:0]     ring_base;
+  logic        [        CTX-1:0][ RING_SIZE_W-1:0]     ring_size;
+  logic        [        CTX-1:0][RING_COUNT_W-1:0]     ring_head;
+  logic        [        CTX-1:0][RING_COUNT_W-1:0]     ring_tail;
+  logic        [        CTX-1:0]                       ring_error;
+  logic        [        CTX-1:0][     JOB_W-1:0]       ring_error_job;
+
+  // counters
+  logic        [        CTX-1:0][          31:0]       record_count;
+  logic        [        CTX-1:0][          31:0]       slot_count;
+  logic        [        CTX-1:0][          31:0]       bin_count;
+  logic        [        CTX-1:0][          31:0]       hypotheses;
+  logic        [        CTX-1:0][          31:0]       accesses;
 
   // ===========================================================================
   // Held decode
   // ===========================================================================
 
-  // Reads and descriptor writes complete one cycle after the decode is
-  // registered, so the read mux and the descriptor write enables start from
-  // registers rather than from the late APB inputs.
+  // Reads and context-block writes complete one cycle after the decode is
+  // registered, so the read mux and the write enables start from registers
+  // rather than from the late APB inputs.
   logic                                                held_global;
   logic                                                held_context;
   logic                                                held_desc;
-  logic                                                held_record;
   logic        [      CTX_W-1:0]                       held_ctx;
   logic        [            7:0]                       held_offset;
   logic                                                held_write;
   logic        [ DESC_IDX_W-1:0]                       held_desc_index;
-  logic        [  REC_IDX_W-1:0]                       held_record_index;
+  logic        [RING_RX_ADDR_W-1:0]                    held_ring_addr;
 
-  assign held_desc_index   = held_offset[2+:DESC_IDX_W];
-  assign held_record_index = held_offset[2+:REC_IDX_W];
+  assign held_desc_index = held_offset[2+:DESC_IDX_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_global  <= 1'b0;
-      held_context <= 1'b0;
-      held_desc    <= 1'b0;
-      held_record  <= 1'b0;
-      held_ctx     <= '0;
-      held_offset  <= '0;
-      held_write   <= 1'b0;
+      held_global    <= 1'b0;
+      held_context   <= 1'b0;
+      held_desc      <= 1'b0;
+      held_ctx       <= '0;
+      held_offset    <= '0;
+      held_write     <= 1'b0;
+      held_ring_addr <= '0;
     end else if (access && apb_state == APB_IDLE) begin
-      held_global  <= global_block;
-      held_context <= context_block;
-      held_desc    <= desc_hit;
-      held_record  <= record_hit;
-      held_ctx     <= block_ctx;
-      held_offset  <= offset;
-      held_write   <= apb.pwrite;
+      held_global    <= global_block;
+      held_context   <= context_block;
+      held_desc      <= desc_hit;
+      held_ctx       <= block_ctx;
+      held_offset    <= offset;
+      held_write     <= apb.pwrite;
+      held_ring_addr <= apb.paddr[2+:RING_RX_ADDR_W];
     end
+  end
+
+  // ===========================================================================
+  // Ring occupancy
+  // ===========================================================================
+
+  // A ring is full when head - tail, modulo 2^16, is at least its size. The
+  // test is an OR over the bits at and above log2 size, so no comparator
+  // sits on the record start path. A tail write that moves the tail past the
+  // head therefore leaves the ring full rather than empty.
+  logic                                                ring_busy;
+  logic                                                ring_release;
+  logic        [      CTX_W-1:0]                       ring_ctx;
+  logic        [        CTX-1:0][ RING_SIZE_W-1:0]     size_used;
+  logic        [        CTX-1:0][RING_COUNT_W-1:0]     entry_mask;
+  logic        [        CTX-1:0][RING_COUNT_W-1:0]     occupancy;
+  logic        [        CTX-1:0][RING_COUNT_W:0]       occupancy_after;
+  logic        [        CTX-1:0]                       ring_full;
+  logic        [        CTX-1:0]                       room_after;
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      size_used[c] = ring_size[c];
+      if (RECEIVER && ring_size[c] > RING_SIZE_W'(RING_RX_LOG2_MAX)) begin
+        size_used[c] = RING_SIZE_W'(RING_RX_LOG2_MAX);
+      end
+      entry_mask[c]      = ~({RING_COUNT_W{1'b1}} << size_used[c]);
+      occupancy[c]       = ring_head[c] - ring_tail[c];
+      occupancy_after[c] = {1'b0, occupancy[c]} +
+          (RING_COUNT_W + 1)'(ring_busy && ring_ctx == CTX_W'(c));
+      ring_full[c]       = |(occupancy[c] & ~entry_mask[c]);
+      room_after[c]      = !(|(occupancy_after[c] & ~{1'b0, entry_mask[c]}));
+    end
+  end
+
+  // ===========================================================================
+  // Ring writer
+  // ===========================================================================
+
+  logic [ CTX_W-1:0]                   record_ctx;
+  logic                                ring_start;
+  logic                                ring_idle;
+  logic                                ring_done;
+  logic                                ring_failed;
+  logic [RECORD_WORDS-1:0][31:0]       ring_words;
+  logic [RING_COUNT_W-1:0]             start_entry;
+  logic                                ring_read;
+  logic [31:0]                         ring_read_data;
+
+  assign record_ctx  = records.record.ctx;
+  assign ring_words  = record_words(records.record);
+  assign start_entry = ring_head[record_ctx] & entry_mask[record_ctx];
+  assign ring_start  = records.valid && ring_idle && !ring_busy && !ring_full[record_ctx];
+
+  // The busy flag clears a cycle after the writer finishes, so the next
+  // start sees the advanced head.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_busy    <= 1'b0;
+      ring_release <= 1'b0;
+      ring_ctx     <= '0;
+    end else begin
+      ring_release <= ring_done;
+      if (ring_start) begin
+        ring_busy <= 1'b1;
+        ring_ctx  <= record_ctx;
+      end else if (ring_release) begin
+        ring_busy <= 1'b0;
+      end
+    end
+  end
+
+  if (RECEIVER) begin : g_ring_rx
+
+    sbk_regs_ring_rx u_ring (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .start     (ring_start),
+        .ctx       (record_ctx),
+        .entry     (start_entry[RING_RX_LOG2_MAX-1:0]),
+        .words     (ring_words),
+        .idle      (ring_idle),
+        .done      (ring_done),
+        .read_valid(ring_read),
+        .read_addr (held_ring_addr),
+        .read_data (ring_read_data)
+    );
+
+    assign ring_failed    = 1'b0;
+
+    // Rings stay on chip
+    assign axi_wr.awvalid = 1'b0;
+    assign axi_wr.awid    = '0;
+    assign axi_wr.awaddr  = '0;
+    assign axi_wr.awlen   = '0;
+    assign axi_wr.awsize  = '0;
+    assign axi_wr.awburst = '0;
+    assign axi_wr.awcache = '0;
+    assign axi_wr.awprot  = '0;
+    assign axi_wr.wvalid  = 1'b0;
+    assign axi_wr.wdata   = '0;
+    assign axi_wr.wstrb   = '0;
+    assign axi_wr.wlast   = 1'b0;
+    assign axi_wr.bready  = 1'b0;
+
+    logic unused_write;
+    assign unused_write = ^{axi_wr.awready, axi_wr.wready, axi_wr.bvalid, axi_wr.bid,
+                            axi_wr.bresp, ring_base, start_entry[RING_COUNT_W-1:RING_RX_LOG2_MAX]};
+
+  end else begin : g_ring_ax
+
+    sbk_regs_ring_ax u_ring (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .axi   (axi_wr),
+        .start (ring_start),
+        .base  (ring_base[record_ctx]),
+        .entry (start_entry[RING_ENTRY_W-1:0]),
+        .words (ring_words),
+        .idle  (ring_idle),
+        .done  (ring_done),
+        .failed(ring_failed)
+    );
+
+    assign ring_read_data = '0;
+
+    logic unused_read;
+    assign unused_read = ^{ring_read, held_ring_addr, start_entry[RING_COUNT_W-1:RING_ENTRY_W]};
+
   end
 
   // ===========================================================================
   // Read data
   // ===========================================================================
 
-  logic [            31:0]       read_data;
-  logic [            31:0]       build_word;
-  logic [            31:0]       slot_status_word;
-  logic [RECORD_WORDS-1:0][31:0] ctx_record_words;
+  logic [31:0] read_data;
+  logic [31:0] build_word;
+  logic [31:0] version_word;
+  logic [31:0] status_word;
+  logic [31:0] slot_status_word;
+  logic [31:0] context_word;
 
-  assign build_word = {15'b0, !RECEIVER, 8'(LOG2_W_MAX), 8'(LOG2_N)};
-  assign ctx_record_words = record_words(record_last[held_ctx]);
+  assign build_word   = {15'b0, !RECEIVER, 8'(LOG2_W_MAX), 8'(LOG2_N)};
+  assign version_word = {16'b0, VERSION_MAJOR, VERSION_MINOR};
+  assign status_word  = {15'b0, ring_busy, ring_full, ring_error, 3'b0, |submit.active,
+                         submit.active};
 
   always_comb begin
     slot_status_word = '0;
@@ -190,33 +300,62 @@ module sbk_regs
   end
 
   always_comb begin
+    context_word = '0;
+    case (held_offset)
+      ADDR_SUBMIT_STATUS:
+      context_word = {16'b0, submit_job[held_ctx], 4'b0, submit_status[held_ctx]};
+      ADDR_QUEUE:
+      context_word = {
+        25'b0,
+        abort_pending[held_ctx],
+        ring_error[held_ctx],
+        submit.active[held_ctx],
+        1'b0,
+        submit.queued[held_ctx]
+      };
+      ADDR_SETUP: context_word = {23'b0, high_priority[held_ctx], 4'b0, weight[held_ctx]};
+      ADDR_RECORD_COUNT: context_word = record_count[held_ctx];
+      ADDR_TIMEOUT: context_word = 32'(timeout[held_ctx]);
+      ADDR_CODE_PART: context_word = 32'(code_part[held_ctx]);
+      ADDR_SLOT_PART: context_word = 32'(slot_part[held_ctx]);
+      ADDR_WINDOW_FIRST: context_word = 32'(window_first[held_ctx]);
+      ADDR_WINDOW_LAST: context_word = 32'(window_last[held_ctx]);
+      ADDR_RING_BASE_LO: context_word = {ring_base[held_ctx][24:0], 7'b0};
+      ADDR_RING_BASE_HI: context_word = 32'(ring_base[held_ctx][RING_BASE_W-1:25]);
+      ADDR_RING_SIZE: context_word = 32'(ring_size[held_ctx]);
+      ADDR_RING_HEAD: context_word = 32'(ring_head[held_ctx]);
+      ADDR_RING_TAIL: context_word = 32'(ring_tail[held_ctx]);
+      ADDR_RING_ERROR: context_word = {16'b0, ring_error_job[held_ctx], 7'b0, ring_error[held_ctx]};
+      ADDR_SLOT_COUNT: context_word = slot_count[held_ctx];
+      ADDR_BIN_COUNT: context_word = bin_count[held_ctx];
+      ADDR_HYPOTHESES: context_word = hypotheses[held_ctx];
+      ADDR_ACCESSES: context_word = accesses[held_ctx];
+      default: context_word = '0;
+    endcase
+  end
+
+  always_comb begin
     read_data = '0;
     if (held_global) begin
       case (held_offset)
         ADDR_ID:          read_data = ID_VALUE;
         ADDR_BUILD:       read_data = build_word;
-        ADDR_STATUS:      read_data = {27'b0, |submit.active, submit.active};
+        ADDR_STATUS:      read_data = status_word;
         ADDR_CODE_SEL:    read_data = {7'b0, code_sel_word, 12'b0, code_sel_set};
         ADDR_IRQ_STATUS:  read_data = 32'(irq_status);
         ADDR_IRQ_ENABLE:  read_data = 32'(irq_enable);
+        ADDR_VERSION:     read_data = version_word;
         ADDR_SLOT_STATUS: read_data = slot_status_word;
         ADDR_SLOT0_FIRST: read_data = RECEIVER ? capture.first[0] : '0;
         ADDR_SLOT1_FIRST: read_data = RECEIVER ? capture.first[1] : '0;
         ADDR_DROPPED:     read_data = RECEIVER ? capture.dropped : '0;
+        ADDR_CONTROL:     read_data = {23'b0, irq_master, 8'b0};
         default:          read_data = '0;
       endcase
     end else if (held_desc) begin
       read_data = desc_words[held_ctx][held_desc_index];
-    end else if (held_record) begin
-      read_data = ctx_record_words[held_record_index];
     end else if (held_context) begin
-      case (held_offset)
-        ADDR_SUBMIT_STATUS:
-        read_data = {16'b0, submit_job[held_ctx], 4'b0, submit_status[held_ctx]};
-        ADDR_QUEUE: read_data = {27'b0, submit.active[held_ctx], 1'b0, submit.queued[held_ctx]};
-        ADDR_RECORD_COUNT: read_data = record_count[held_ctx];
-        default: read_data = '0;
-      endcase
+      read_data = context_word;
     end
   end
 
@@ -224,22 +363,28 @@ module sbk_regs
   // Access sequencing
   // ===========================================================================
 
-  logic write_submit;
-  logic write_capture;
-  logic write_code;
-  logic code_refused;
-  logic release_refused;
+  logic                                 write_submit;
+  logic                                 write_capture;
+  logic                                 write_code;
+  logic                                 code_refused;
+  logic                                 release_refused;
+  logic                                 held_access;
+  logic [RING_WAIT_W-1:0]               ring_wait;
 
   assign write_submit  = access && apb.pwrite && context_block && offset == ADDR_SUBMIT;
   assign write_capture = access && apb.pwrite && global_block && offset == ADDR_CAPTURE;
   assign write_code    = access && apb.pwrite && global_block && offset == ADDR_CODE_DATA;
+  assign held_access   = access && (!apb.pwrite || context_block);
 
   assign code_refused    = submit.code_busy[code_sel_set];
   assign release_refused = apb.pwdata[8] && |(apb.pwdata[1:0] & submit.slot_busy);
 
+  assign ring_read       = apb_state == APB_RING && ring_wait == '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apb_state             <= APB_IDLE;
+      ring_wait             <= '0;
       apb.pready            <= 1'b0;
       apb.prdata            <= '0;
       apb.pslverr           <= 1'b0;
@@ -263,8 +408,9 @@ module sbk_regs
           if (access && apb.pwrite) apb.prdata <= '0;
 
           if (write_submit) begin
+            // A submission waits for an abort of its context still pending
             apb_state    <= APB_SUBMIT;
-            submit.valid <= 1'b1;
+            submit.valid <= !abort_pending[block_ctx];
             submit_ctx   <= block_ctx;
           end else if (write_capture && RECEIVER && !release_refused) begin
             apb_state             <= APB_CAPTURE;
@@ -279,7 +425,10 @@ module sbk_regs
             code.set   <= code_sel_set;
             code.word  <= code_sel_word;
             code.data  <= apb.pwdata;
-          end else if (access && (!apb.pwrite || desc_hit)) begin
+          end else if (access && !apb.pwrite && ring_hit) begin
+            apb_state <= APB_RING;
+            ring_wait <= '0;
+          end else if (held_access) begin
             apb_state <= APB_HELD;
           end else if (access) begin
             apb.pready  <= 1'b1;
@@ -293,7 +442,18 @@ module sbk_regs
           apb.prdata <= held_write ? '0 : read_data;
         end
 
+        // The ring RAM returns data two cycles after the read
+        APB_RING: begin
+          ring_wait <= ring_wait + 1'b1;
+          if (ring_wait == RING_WAIT_W'(RING_READ_WAIT)) begin
+            apb_state  <= APB_IDLE;
+            apb.pready <= 1'b1;
+            apb.prdata <= ring_read_data;
+          end
+        end
+
         APB_SUBMIT: begin
+          if (!submit.valid && !abort_pending[submit_ctx]) submit.valid <= 1'b1;
           if (submit.done) begin
             apb_state    <= APB_IDLE;
             submit.valid <= 1'b0;
@@ -329,32 +489,25 @@ module sbk_regs
   assign submit.words = desc_words[submit_ctx];
 
   // ===========================================================================
-  // Register writes
+  // Global register writes
   // ===========================================================================
 
-  logic write_plain;
-  logic record_fire;
+  logic           write_global;
+  logic [CTX-1:0] counter_clear;
 
-  assign write_plain = access && apb.pwrite && apb_state == APB_IDLE;
-  assign record_fire = records.valid && record_ready;
+  assign write_global = access && apb.pwrite && apb_state == APB_IDLE && global_block;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       code_sel_set  <= '0;
       code_sel_word <= '0;
-      irq_status    <= '0;
       irq_enable    <= '0;
-      desc_words    <= '0;
-      submit_status <= '0;
-      submit_job    <= '0;
-      record_count  <= '0;
-      record_last   <= '0;
-      record_ready  <= 1'b0;
+      irq_master    <= 1'b1;
+      counter_clear <= '0;
     end else begin
-      record_ready <= 1'b1;
+      counter_clear <= '0;
 
-      // global registers
-      if (write_plain && global_block) begin
+      if (write_global) begin
         case (offset)
           ADDR_CODE_SEL: begin
             code_sel_set  <= apb.pwdata[CODE_SET_W-1:0];
@@ -365,17 +518,66 @@ module sbk_regs
               code_sel_word <= code_sel_word + WORD_ADDR_W'(1);
             end
           end
-          ADDR_IRQ_STATUS: irq_status <= irq_status & ~apb.pwdata[CTX-1:0];
           ADDR_IRQ_ENABLE: irq_enable <= apb.pwdata[CTX-1:0];
+          ADDR_CONTROL: begin
+            counter_clear <= apb.pwdata[CTX-1:0];
+            irq_master    <= apb.pwdata[8];
+          end
           default: ;
         endcase
       end
 
       if (apb_state == APB_CODE && code.ready) code_sel_word <= code_sel_word + WORD_ADDR_W'(1);
+    end
+  end
 
-      // descriptor staging
-      if (apb_state == APB_HELD && held_write && held_desc) begin
-        desc_words[held_ctx][held_desc_index] <= apb.pwdata;
+  // ===========================================================================
+  // Context register writes
+  // ===========================================================================
+
+  logic        write_context;
+  logic [31:0] write_data;
+
+  assign write_context = apb_state == APB_HELD && held_write && held_context;
+  assign write_data    = apb.pwdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_words    <= '0;
+      submit_status <= '0;
+      submit_job    <= '0;
+      high_priority <= '0;
+      timeout       <= '0;
+      window_first  <= '0;
+      ring_base     <= '0;
+      ring_size     <= '0;
+      ring_tail     <= '0;
+      for (int c = 0; c < CTX; c++) begin
+        weight[c]      <= WEIGHT_W'(1);
+        code_part[c]   <= '1;
+        slot_part[c]   <= '1;
+        window_last[c] <= '1;
+      end
+    end else begin
+      if (write_context && held_desc) desc_words[held_ctx][held_desc_index] <= write_data;
+
+      if (write_context) begin
+        case (held_offset)
+          ADDR_SETUP: begin
+            weight[held_ctx]        <= write_data[WEIGHT_W-1:0];
+            high_priority[held_ctx] <= write_data[8];
+          end
+          ADDR_TIMEOUT:      timeout[held_ctx] <= write_data[TIMEOUT_W-1:0];
+          ADDR_CODE_PART:    code_part[held_ctx] <= write_data[CODE_SETS-1:0];
+          ADDR_SLOT_PART:    slot_part[held_ctx] <= write_data[1:0];
+          ADDR_WINDOW_FIRST: window_first[held_ctx] <= write_data[PAGE_FIELD_W-1:0];
+          ADDR_WINDOW_LAST:  window_last[held_ctx] <= write_data[PAGE_FIELD_W-1:0];
+          ADDR_RING_BASE_LO: ring_base[held_ctx][24:0] <= write_data[31:7];
+          ADDR_RING_BASE_HI: ring_base[held_ctx][RING_BASE_W-1:25] <= write_data[RING_BASE_W-26:0];
+          ADDR_RING_SIZE:    ring_size[held_ctx] <= write_data[RING_SIZE_W-1:0];
+          ADDR_RING_TAIL:    ring_tail[held_ctx] <= write_data[RING_COUNT_W-1:0];
+          default: ;
+        endcase
       end
 
       // submission answer
@@ -383,61 +585,156 @@ module sbk_regs
         submit_status[submit_ctx] <= STATUS_W'(submit.status);
         if (submit.status == SUBMIT_ACCEPTED) submit_job[submit_ctx] <= submit.job;
       end
+    end
+  end
 
-      // records
-      if (record_fire) begin
-        record_last[records.record.ctx]  <= records.record;
-        record_count[records.record.ctx] <= record_count[records.record.ctx] + 32'd1;
-        irq_status[records.record.ctx]   <= 1'b1;
+  // ===========================================================================
+  // Abort requests
+  // ===========================================================================
+
+  // Pending aborts are offered one at a time, lowest context first, and the
+  // offer is held until the scheduler takes it.
+  logic             abort_write;
+  logic             abort_offer;
+  logic [CTX_W-1:0] abort_offer_ctx;
+  logic [CTX_W-1:0] abort_first;
+
+  assign abort_write = write_context && held_offset == ADDR_ABORT;
+
+  always_comb begin
+    abort_first = '0;
+    for (int c = CTX - 1; c >= 0; c--) if (abort_pending[c]) abort_first = CTX_W'(c);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_pending   <= '0;
+      abort_offer     <= 1'b0;
+      abort_offer_ctx <= '0;
+    end else begin
+      if (abort_offer && contexts.abort_ready) begin
+        abort_offer                    <= 1'b0;
+        abort_pending[abort_offer_ctx] <= 1'b0;
+      end else if (!abort_offer && |abort_pending) begin
+        abort_offer     <= 1'b1;
+        abort_offer_ctx <= abort_first;
       end
+
+      if (abort_write) abort_pending[held_ctx] <= 1'b1;
+    end
+  end
+
+  assign contexts.abort_valid = abort_offer;
+  assign contexts.abort_ctx   = abort_offer_ctx;
+
+  // ===========================================================================
+  // Ring state, interrupts and counters
+  // ===========================================================================
+
+  logic             record_fire;
+  logic [CTX-1:0]   ring_room;
+  logic [CTX-1:0]   irq_clear;
+  logic [CTX-1:0]   error_clear;
+
+  assign record_fire = records.valid && ring_done;
+  assign irq_clear   = write_global && offset == ADDR_IRQ_STATUS ? apb.pwdata[CTX-1:0] : '0;
+
+  always_comb begin
+    error_clear = '0;
+    if (write_context && held_offset == ADDR_RING_ERROR && write_data[0]) begin
+      error_clear[held_ctx] = 1'b1;
+    end
+  end
+
+  // An event in the same cycle as its clear wins, so it is never lost
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_head      <= '0;
+      ring_error     <= '0;
+      ring_error_job <= '0;
+      ring_room      <= '0;
+      irq_status     <= '0;
+      irq            <= '0;
+    end else begin
+      ring_room  <= room_after;
+      ring_error <= ring_error & ~error_clear;
+      irq_status <= irq_status & ~irq_clear;
+
+      if (record_fire) begin
+        irq_status[ring_ctx] <= 1'b1;
+        if (ring_failed) begin
+          ring_error[ring_ctx]     <= 1'b1;
+          ring_error_job[ring_ctx] <= records.record.job;
+        end else begin
+          ring_head[ring_ctx] <= ring_head[ring_ctx] + 1'b1;
+        end
+      end
+
+      irq <= irq_status & irq_enable & {CTX{irq_master}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_count <= '0;
+      slot_count   <= '0;
+      bin_count    <= '0;
+      hypotheses   <= '0;
+      accesses     <= '0;
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (counter_clear[c]) begin
+          record_count[c] <= '0;
+          slot_count[c]   <= '0;
+          bin_count[c]    <= '0;
+          hypotheses[c]   <= '0;
+          accesses[c]     <= '0;
+        end
+      end
+
+      if (contexts.slot_valid) begin
+        slot_count[contexts.slot_ctx] <= counter_clear[contexts.slot_ctx] ? 32'd1 :
+            slot_count[contexts.slot_ctx] + 32'd1;
+      end
+
+      if (record_fire) begin
+        if (counter_clear[ring_ctx]) begin
+          record_count[ring_ctx] <= 32'd1;
+          bin_count[ring_ctx]    <= 32'(records.record.bins_done);
+          hypotheses[ring_ctx]   <= records.record.hypotheses;
+          accesses[ring_ctx]     <= records.record.accesses;
+        end else begin
+          record_count[ring_ctx] <= record_count[ring_ctx] + 32'd1;
+          bin_count[ring_ctx]    <= bin_count[ring_ctx] + 32'(records.record.bins_done);
+          hypotheses[ring_ctx]   <= hypotheses[ring_ctx] + records.record.hypotheses;
+          accesses[ring_ctx]     <= accesses[ring_ctx] + records.record.accesses;
+        end
+      end
+    end
+  end
+
+  assign records.ready      = ring_done;
+  assign contexts.ring_room = ring_room;
+  assign contexts.held      = ring_error;
+
+  // ===========================================================================
+  // Context setup
+  // ===========================================================================
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      contexts.cfg[c].weight        = weight[c] == '0 ? WEIGHT_W'(1) : weight[c];
+      contexts.cfg[c].high_priority = high_priority[c];
+      contexts.cfg[c].timeout       = timeout[c];
+      contexts.cfg[c].code_sets     = code_part[c];
+      contexts.cfg[c].slots         = slot_part[c];
+      contexts.cfg[c].window_first  = window_first[c];
+      contexts.cfg[c].window_last   = window_last[c];
     end
   end
 
   // Strobes and protection are ignored, and accesses are word aligned
   logic unused_apb;
-  assign unused_apb    = ^{apb.pstrb, apb.pprot, apb.paddr[1:0]};
-
-  assign records.ready = record_ready;
-  assign irq           = irq_status & irq_enable;
-
-  // ===========================================================================
-  // Context setup and rings
-  // ===========================================================================
-
-  // Every context has the default setup and keeps its most recent record in
-  // registers, so no ring write is issued.
-  always_comb begin
-    for (int c = 0; c < CTX; c++) begin
-      contexts.cfg[c]               = '0;
-      contexts.cfg[c].weight        = WEIGHT_W'(1);
-      contexts.cfg[c].code_sets     = '1;
-      contexts.cfg[c].slots         = '1;
-      contexts.cfg[c].window_last   = '1;
-    end
-  end
-
-  assign contexts.abort_valid = 1'b0;
-  assign contexts.abort_ctx   = '0;
-  assign contexts.ring_room   = '1;
-  assign contexts.held        = '0;
-
-  assign axi_wr.awvalid       = 1'b0;
-  assign axi_wr.awid          = '0;
-  assign axi_wr.awaddr        = '0;
-  assign axi_wr.awlen         = '0;
-  assign axi_wr.awsize        = '0;
-  assign axi_wr.awburst       = '0;
-  assign axi_wr.awcache       = '0;
-  assign axi_wr.awprot        = '0;
-  assign axi_wr.wvalid        = 1'b0;
-  assign axi_wr.wdata         = '0;
-  assign axi_wr.wstrb         = '0;
-  assign axi_wr.wlast         = 1'b0;
-  assign axi_wr.bready        = 1'b1;
-
-  logic unused_rings;
-  assign unused_rings = ^{contexts.abort_ready, contexts.slot_valid, contexts.slot_ctx,
-                          axi_wr.awready, axi_wr.wready, axi_wr.bvalid, axi_wr.bid,
-                          axi_wr.bresp};
+  assign unused_apb = ^{apb.pstrb, apb.pprot, apb.paddr[1:0]};
 
 endmodule
