@@ -1,10 +1,13 @@
 // =============================================================================
-// sbk_regs_checker.sv : APB protocol and register handshakes
+// sbk_regs_checker.sv : APB, ring writes and interrupts
 // =============================================================================
 
 module sbk_regs_checker
   import sbk_pkg::*;
-(
+  import sbk_regs_pkg::*;
+#(
+    parameter bit RECEIVER = 1'b1
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        psel,
@@ -28,7 +31,37 @@ module sbk_regs_checker
     input logic                        record_valid,
     input logic                        record_ready,
     input logic [     CTX_W-1:0]       record_ctx,
-    input logic [     JOB_W-1:0]       record_job
+    input logic [     JOB_W-1:0]       record_job,
+
+    // rings
+    input logic                                  ring_start,
+    input logic                                  ring_busy,
+    input logic [        CTX_W-1:0]              ring_ctx,
+    input logic                                  ring_fire,
+    input logic                                  ring_failed,
+    input logic [          CTX-1:0][RING_BASE_W-1:0] ring_base,
+    input logic [          CTX-1:0][RING_SIZE_W-1:0] size_used,
+    input logic [          CTX-1:0][RING_COUNT_W-1:0] ring_head,
+    input logic [          CTX-1:0][RING_COUNT_W-1:0] ring_tail,
+    input logic                                  geometry_write,
+    input logic [        CTX_W-1:0]              geometry_ctx,
+    input logic [          CTX-1:0]              irq_status,
+
+    // ring write channels
+    input logic                                  awvalid,
+    input logic                                  awready,
+    input logic [     AXI_ID_W-1:0]              awid,
+    input logic [   AXI_ADDR_W-1:0]              awaddr,
+    input logic [              7:0]              awlen,
+    input logic [              2:0]              awsize,
+    input logic [              1:0]              awburst,
+    input logic                                  wvalid,
+    input logic                                  wready,
+    input logic [   AXI_DATA_W-1:0]              wdata,
+    input logic [ AXI_DATA_W/8-1:0]              wstrb,
+    input logic                                  wlast,
+    input logic                                  bvalid,
+    input logic                                  bready
 );
 
   // ===========================================================================
@@ -130,9 +163,175 @@ module sbk_regs_checker
         next_job[record_ctx]
     );
 
+  // ===========================================================================
+  // Ring entries
+  // ===========================================================================
+
+  localparam int BEATS = RING_RECORD_BYTES / (AXI_DATA_W / 8);
+
+  function automatic logic [RING_COUNT_W:0] entries(input logic [RING_SIZE_W-1:0] size);
+    return (RING_COUNT_W + 1)'(1) << size;
+  endfunction
+
+  logic [CTX-1:0][RING_COUNT_W-1:0] occupancy;
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) occupancy[c] = ring_head[c] - ring_tail[c];
+  end
+
+  assert_start_room :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    ring_start |-> (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(size_used[record_ctx])
+  )
+  else $error("sbk_regs: context %0d record started on a full ring", record_ctx);
+
+  // Software may shrink a ring or move its tail back while a record is being
+  // written, and the check then stands aside until the next record.
+  logic geometry_changed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_start) geometry_changed <= 1'b0;
+    else if (geometry_write && geometry_ctx == ring_ctx) geometry_changed <= 1'b1;
+  end
+
+  assert_head_bound :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    ring_fire && !ring_failed && !geometry_changed |->
+        (RING_COUNT_W + 1)'(occupancy[ring_ctx]) < entries(size_used[ring_ctx])
+  )
+  else $error("sbk_regs: context %0d head passes its tail plus the ring size", ring_ctx);
+
+  // The contexts' ring_room promise: a record reaches the registers only
+  // when its ring has an entry for it.
+  assert_record_room :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    record_valid && !ring_busy |->
+        (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(size_used[record_ctx])
+  )
+  else $error("sbk_regs: context %0d record %0d arrived at a full ring", record_ctx, record_job);
+
+  assert_ring_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_start |-> !ring_busy)
+  else $error("sbk_regs: ring write started with another in flight");
+
+  assert_ready_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) record_ready |-> ring_fire)
+  else $error("sbk_regs: record taken before its ring entry was written");
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+
+  for (genvar c = 0; c < CTX; c++) begin : g_irq
+    assert_irq_cause :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      irq_status[c] && !$past(irq_status[c]) |-> $past(ring_fire && ring_ctx == CTX_W'(c))
+    )
+    else $error("sbk_regs: context %0d interrupt set without a record or a ring error", c);
+  end
+
+  // ===========================================================================
+  // AXI4 ring writes
+  // ===========================================================================
+
+  if (!RECEIVER) begin : g_axi
+
+    assert_bready_reset :
+    assert property (@(posedge clk) !rst_n |=> !bready && !awvalid && !wvalid)
+    else $error("sbk_regs: write channel active in reset");
+
+    assert_aw_hold :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      awvalid && !awready |=> awvalid && $stable(
+          {awid, awaddr, awlen, awsize, awburst}
+      ))
+    else $error("sbk_regs: AW changed while waiting for AWREADY");
+
+    assert_w_hold :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      wvalid && !wready |=> wvalid && $stable(
+          {wdata, wstrb, wlast}
+      ))
+    else $error("sbk_regs: W changed while waiting for WREADY");
+
+    assert_aw_fields :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      awvalid |-> awid == '0 && awlen == 8'(BEATS - 1) && awsize == 3'd4 && awburst == 2'b01
+    )
+    else $error("sbk_regs: ring burst with ID %0d, length %0d, size %0d, type %0d", awid, awlen,
+                awsize, awburst);
+
+    assert_w_full_strobes :
+    assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb)
+    else $error("sbk_regs: ring beat with partial strobes");
+
+    // beats and bursts of the record in flight
+    logic [3:0] beats_sent;
+    logic [1:0] bursts_sent;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || ring_start) begin
+        beats_sent  <= '0;
+        bursts_sent <= '0;
+      end else begin
+        if (wvalid && wready) beats_sent <= beats_sent + 1'b1;
+        if (awvalid && awready) bursts_sent <= bursts_sent + 1'b1;
+      end
+    end
+
+    assert_wlast_eighth :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      wvalid && wready |-> wlast == (beats_sent == 4'(BEATS - 1))
+    )
+    else $error("sbk_regs: WLAST %0d on beat %0d of a ring burst", wlast, beats_sent);
+
+    assert_w_in_record :
+    assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> ring_busy && beats_sent < 4'(BEATS))
+    else $error("sbk_regs: W beat outside a ring record");
+
+    assert_aw_in_record :
+    assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> ring_busy && bursts_sent == '0)
+    else $error("sbk_regs: more than one burst for a ring record");
+
+    assert_burst_per_record :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ring_fire |-> bursts_sent == 2'd1 && beats_sent == 4'(BEATS)
+    )
+    else $error("sbk_regs: ring record ended after %0d bursts and %0d beats", bursts_sent, beats_sent);
+
+    // The burst must land on the entry that the head names
+    logic [AXI_ADDR_W-1:0] entry_address;
+
+    always_comb begin
+      entry_address = {ring_base[ring_ctx], RING_ENTRY_SHIFT'(0)} +
+          AXI_ADDR_W'(((ring_head[ring_ctx] & RING_COUNT_W'(entries(size_used[ring_ctx]) - 1))) *
+                      RING_RECORD_BYTES);
+    end
+
+    assert_aw_in_ring :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      awvalid && !geometry_changed |-> awaddr == entry_address
+    )
+    else $error("sbk_regs: ring burst at 0x%010h, context %0d entry at 0x%010h", awaddr, ring_ctx,
+                entry_address);
+
+  end
+
 endmodule
 
-bind sbk_regs sbk_regs_checker u_regs_checker (
+bind sbk_regs sbk_regs_checker #(
+    .RECEIVER(RECEIVER)
+) u_regs_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .psel         (apb.psel),
@@ -156,5 +355,33 @@ bind sbk_regs sbk_regs_checker u_regs_checker (
     .record_valid (records.valid),
     .record_ready (records.ready),
     .record_ctx   (records.record.ctx),
-    .record_job   (records.record.job)
+    .record_job   (records.record.job),
+    .ring_start    (ring_start),
+    .ring_busy     (ring_busy),
+    .ring_ctx      (ring_ctx),
+    .ring_fire     (record_fire),
+    .ring_failed   (ring_failed),
+    .ring_base     (ring_base),
+    .size_used     (size_used),
+    .ring_head     (ring_head),
+    .ring_tail     (ring_tail),
+    .geometry_write(write_context && (held_offset == ADDR_RING_SIZE || held_offset == ADDR_RING_TAIL ||
+                                      held_offset == ADDR_RING_BASE_LO ||
+                                      held_offset == ADDR_RING_BASE_HI)),
+    .geometry_ctx  (held_ctx),
+    .irq_status    (irq_status),
+    .awvalid       (axi_wr.awvalid),
+    .awready       (axi_wr.awready),
+    .awid          (axi_wr.awid),
+    .awaddr        (axi_wr.awaddr),
+    .awlen         (axi_wr.awlen),
+    .awsize        (axi_wr.awsize),
+    .awburst       (axi_wr.awburst),
+    .wvalid        (axi_wr.wvalid),
+    .wready        (axi_wr.wready),
+    .wdata         (axi_wr.wdata),
+    .wstrb         (axi_wr.wstrb),
+    .wlast         (axi_wr.wlast),
+    .bvalid        (axi_wr.bvalid),
+    .bready        (axi_wr.bready)
 );

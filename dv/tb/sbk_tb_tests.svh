@@ -73,6 +73,8 @@ class sbk_test_runner;
       "exponent_change": test_exponent_change();
       "reset_outstanding": test_reset_outstanding();
       "short_k":         test_short_k();
+      "regs_map":        test_regs_map();
+      "regs_rings":      test_regs_rings();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1275,4 +1277,11 @@ class sbk_test_runner;
     checks++;
     env.wait_records(1);
   endtask
+
+  // ===========================================================================
+  // Register, ring and interrupt tests
+  // ===========================================================================
+
+`include "sbk_tb_tests_regs.svh"
+
 endclass

@@ -36,6 +36,9 @@ $(eval $(call top_test,retry_order,ax,retry_order,29,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,exponent_change,ax,exponent_change,36,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_outstanding,ax,reset_outstanding,30,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,rewrite_while_queued_s101,rx,rewrite_while_queued,101,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,regs_map,ax,regs_map,40,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,regs_map,rx,regs_map,41,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,regs_rings,rx,regs_rings,42,SBK_LAYOUT_SIZE))
 
 # Seed 24: noise in one of the eight blocks lets another pilot alignment win
 # at the injected phase and bin, so the combination is not recovered. The
