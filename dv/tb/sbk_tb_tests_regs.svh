@@ -6,35 +6,12 @@
   // field widths and rules of the register specification, and ring entries
   // are compared with the model's record words.
 
-  localparam bit [15:0] REGS_VERSION       = 16'h01C;
-  localparam bit [15:0] REGS_CONTROL       = 16'h040;
-  localparam bit [15:0] REGS_ABORT         = 16'h04C;
-  localparam bit [15:0] REGS_SETUP         = 16'h050;
-  localparam bit [15:0] REGS_TIMEOUT       = 16'h058;
-  localparam bit [15:0] REGS_CODE_PART     = 16'h05C;
-  localparam bit [15:0] REGS_SLOT_PART     = 16'h060;
-  localparam bit [15:0] REGS_WINDOW_FIRST  = 16'h064;
-  localparam bit [15:0] REGS_WINDOW_LAST   = 16'h068;
-  localparam bit [15:0] REGS_RING_BASE_LO  = 16'h06C;
-  localparam bit [15:0] REGS_RING_BASE_HI  = 16'h070;
-  localparam bit [15:0] REGS_RING_SIZE     = 16'h074;
-  localparam bit [15:0] REGS_RING_HEAD     = 16'h078;
-  localparam bit [15:0] REGS_RING_TAIL     = 16'h07C;
-  localparam bit [15:0] REGS_RING_ERROR    = 16'h080;
-  localparam bit [15:0] REGS_SLOT_COUNT    = 16'h084;
-  localparam bit [15:0] REGS_BIN_COUNT     = 16'h088;
-  localparam bit [15:0] REGS_HYPOTHESES    = 16'h08C;
-  localparam bit [15:0] REGS_ACCESSES      = 16'h090;
-  localparam bit [15:0] REGS_RING_WINDOW   = 16'h1000;
-  localparam bit [15:0] REGS_RING_STRIDE   = 16'h400;
+  localparam bit [15:0] REGS_VERSION = 16'h01C;
+  localparam bit [15:0] REGS_CONTROL = 16'h040;
 
   // ===========================================================================
   // Helpers
   // ===========================================================================
-
-  function bit [15:0] regs_block(int ctx);
-    return CTX_BASE + CTX_STRIDE * 16'(ctx);
-  endfunction
 
   task automatic regs_expect(bit [15:0] address, bit [31:0] expected, string what);
     bit [31:0] value;
@@ -61,44 +38,27 @@
     regs_expect(address, value, {what, " after a write"});
   endtask
 
-  // Takes the next record from the record bus and checks it against the model
-  task automatic regs_take_record(output sbk_job job);
+  // Reads record 'head - 1' of the context through the ring window once
+  // RING_HEAD shows it, and checks it against the model and the record bus
+  task automatic regs_take_record(int ctx, int head, output sbk_job job);
+    bit [31:0]       words[RECORD_WORDS];
+    bit [31:0]       value;
     longint unsigned begin_cycle;
-    sbk_record_t     record;
+    int              entry;
     begin_cycle = sbk_hub::core_cycle;
-    while (sbk_hub::records.size() == 0) begin
-      @(posedge env.sys.core_clk);
-      if (sbk_hub::core_cycle - begin_cycle > env.record_limit)
-        $fatal(1, "%s: no record within %0d core cycles", name, env.record_limit);
-    end
-    record = sbk_hub::records.pop_front();
-    void'(env.sb.check_record(record, sbk_hub::core_cycle, job));
-    if (job == null) $fatal(1, "%s: record of ctx %0d job %0d was not expected", name, record.ctx,
-                            record.job);
-    env.sb.drop_results(job);
-  endtask
-
-  // Ring entry of a record, read through the ring window
-  task automatic regs_check_entry(sbk_job job, int head, int entry);
-    bit [31:0] value;
-    int        polls;
-    polls = 0;
     do begin
-      env.apb.read_ok(regs_block(job.ctx) + REGS_RING_HEAD, value);
-      polls++;
-      if (polls > 100) begin
-        `SBK_ERROR(("ctx %0d RING_HEAD reads %0d, expected %0d", job.ctx, value, head));
-        return;
-      end
+      env.apb.read_ok(env.rings.block(ctx) + CTX_RING_HEAD, value);
+      if (sbk_hub::core_cycle - begin_cycle > env.record_limit)
+        $fatal(1, "%s: ctx %0d RING_HEAD stays at %0d, expected %0d", name, ctx, value, head);
     end while (value !== 32'(head));
-    for (int w = 0; w < RECORD_WORDS; w++) begin
-      env.apb.read_ok(REGS_RING_WINDOW + REGS_RING_STRIDE * 16'(job.ctx) + 16'(128 * entry + 4 * w),
-                      value);
-      checks++;
-      if (value !== job.expected[w])
-        `SBK_ERROR(("ctx %0d job %0d ring entry %0d word %0d reads 0x%08h, model 0x%08h", job.ctx,
-                    job.number, entry, w, value, job.expected[w]));
-    end
+
+    entry = (head - 1) % env.rings.entries(ctx);
+    for (int w = 0; w < RECORD_WORDS; w++)
+      env.apb.read_ok(RING_WINDOW + RING_CTX_STRIDE * 16'(ctx) + 16'(128 * entry + 4 * w), words[w]);
+    void'(env.sb.check_words(ctx, words, sbk_hub::core_cycle, job));
+    env.cross_check_bus(ctx, words);
+    if (job == null) $fatal(1, "%s: ctx %0d ring entry %0d was not expected", name, ctx, entry);
+    env.sb.drop_results(job);
   endtask
 
   task automatic regs_expect_irq(int ctx, bit status, bit pin, string when);
@@ -119,6 +79,9 @@
   task automatic test_regs_map();
     bit [15:0] block;
 
+    // the bring-up has set the rings up, so a core reset returns the map first
+    env.core_reset(16);
+    repeat (2) @(posedge env.sys.core_clk);
     regs_read_only(REGS_VERSION, 32'h0000_0100, "VERSION");
     regs_read_only(REG_STATUS, 32'h0, "STATUS");
     regs_expect(REGS_CONTROL, 32'h0000_0100, "CONTROL after reset");
@@ -130,26 +93,28 @@
     regs_expect(16'h0FFC, 32'h0, "unmapped word");
 
     for (int c = 0; c < CTX; c++) begin
-      block = regs_block(c);
-      regs_field(block + REGS_SETUP, 32'h0000_0001, 32'h0000_010F, "SETUP");
-      regs_field(block + REGS_TIMEOUT, 32'h0, 32'h00FF_FFFF, "TIMEOUT");
-      regs_field(block + REGS_CODE_PART, 32'h0000_FFFF, 32'h0000_FFFF, "CODE_PART");
-      regs_field(block + REGS_SLOT_PART, 32'h0000_0003, 32'h0000_0003, "SLOT_PART");
-      regs_field(block + REGS_WINDOW_FIRST, 32'h0, 32'h0FFF_FFFF, "WINDOW_FIRST");
-      regs_field(block + REGS_WINDOW_LAST, 32'h0FFF_FFFF, 32'h0FFF_FFFF, "WINDOW_LAST");
-      regs_field(block + REGS_RING_BASE_LO, 32'h0, 32'hFFFF_FF80, "RING_BASE_LO");
-      regs_field(block + REGS_RING_BASE_HI, 32'h0, 32'h0000_00FF, "RING_BASE_HI");
-      regs_field(block + REGS_RING_SIZE, 32'h0, 32'h0000_000F, "RING_SIZE");
-      regs_field(block + REGS_RING_TAIL, 32'h0, 32'h0000_FFFF, "RING_TAIL");
-      regs_read_only(block + REGS_RING_HEAD, 32'h0, "RING_HEAD");
-      regs_read_only(block + REGS_RING_ERROR, 32'h0, "RING_ERROR");
+      block = env.rings.block(c);
+      regs_field(block + CTX_SETUP, 32'h0000_0001, 32'h0000_010F, "SETUP");
+      regs_field(block + CTX_TIMEOUT, 32'h0, 32'h00FF_FFFF, "TIMEOUT");
+      regs_field(block + CTX_CODE_PART, 32'h0000_FFFF, 32'h0000_FFFF, "CODE_PART");
+      regs_field(block + CTX_SLOT_PART, 32'h0000_0003, 32'h0000_0003, "SLOT_PART");
+      regs_field(block + CTX_WINDOW_FIRST, 32'h0, 32'h0FFF_FFFF, "WINDOW_FIRST");
+      regs_field(block + CTX_WINDOW_LAST, 32'h0FFF_FFFF, 32'h0FFF_FFFF, "WINDOW_LAST");
+      regs_field(block + CTX_RING_BASE_LO, 32'h0, 32'hFFFF_FF80, "RING_BASE_LO");
+      regs_field(block + CTX_RING_BASE_HI, 32'h0, 32'h0000_00FF, "RING_BASE_HI");
+      regs_field(block + CTX_RING_SIZE, 32'h0, 32'h0000_000F, "RING_SIZE");
+      regs_field(block + CTX_RING_TAIL, 32'h0, 32'h0000_FFFF, "RING_TAIL");
+      regs_read_only(block + CTX_RING_HEAD, 32'h0, "RING_HEAD");
+      regs_read_only(block + CTX_RING_ERROR, 32'h0, "RING_ERROR");
       regs_read_only(block + CTX_QUEUE, 32'h0, "QUEUE");
       regs_read_only(block + CTX_RECORD_COUNT, 32'h0, "RECORD_COUNT");
-      regs_read_only(block + REGS_SLOT_COUNT, 32'h0, "SLOT_COUNT");
-      regs_read_only(block + REGS_BIN_COUNT, 32'h0, "BIN_COUNT");
-      regs_read_only(block + REGS_HYPOTHESES, 32'h0, "HYPOTHESES");
-      regs_read_only(block + REGS_ACCESSES, 32'h0, "ACCESSES");
+      regs_read_only(block + CTX_SLOT_COUNT, 32'h0, "SLOT_COUNT");
+      regs_read_only(block + CTX_BIN_COUNT, 32'h0, "BIN_COUNT");
+      regs_read_only(block + CTX_HYPOTHESES, 32'h0, "HYPOTHESES");
+      regs_read_only(block + CTX_ACCESSES, 32'h0, "ACCESSES");
     end
+    regs_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
+    env.software_setup();
   endtask
 
   // ===========================================================================
@@ -170,7 +135,7 @@
 
     if (offload) $fatal(1, "regs_rings reads the on-chip rings of the receiver build");
     ctx   = $urandom_range(CTX - 1, 0);
-    block = regs_block(ctx);
+    block = env.rings.block(ctx);
     base_cfg = l5_dual_cfg(4, LOG2_W_MIN, 1, -2000.0 + real'($urandom_range(4000, 0)));
     signal   = l5_signal(base_cfg, 0, default_cn0());
     load_l5();
@@ -179,7 +144,8 @@
     env.capture_slot(ctx, 0, 1'b0, first);
 
     // two entries, so the third record wraps onto entry 0
-    env.apb.write_ok(block + REGS_RING_SIZE, 32'h1);
+    env.rings.setup(ctx, 40'h0, 1);
+    env.rings.reading[ctx] = 1'b0;
     sums  = '{default: 0};
     slots = 0;
 
@@ -189,8 +155,7 @@
       job = receiver_job($sformatf("regs_rings_%0d", n), ctx, cfg, signal, 0, 0, first);
       env.apb.write_ok(REG_IRQ_ENABLE, n == 1 ? 32'h0 : 32'hF);
       env.submit_job(job);
-      regs_take_record(job);
-      regs_check_entry(job, n + 1, n % 2);
+      regs_take_record(ctx, n + 1, job);
 
       sums[0] += job.expected[1][7:0];
       sums[1] += job.expected[5];
@@ -216,33 +181,36 @@
       env.apb.write_ok(REG_IRQ_STATUS, 32'(1 << ctx));
       regs_expect_irq(ctx, 1'b0, 1'b0, "after its write-one-to-clear");
 
-      regs_expect(block + REGS_RING_HEAD, 32'(n + 1), "RING_HEAD");
-      env.apb.write_ok(block + REGS_RING_TAIL, 32'(n + 1));
+      regs_expect(block + CTX_RING_HEAD, 32'(n + 1), "RING_HEAD");
+      env.apb.write_ok(block + CTX_RING_TAIL, 32'(n + 1));
+      env.rings.head[ctx] = 16'(n + 1);
+      env.rings.tail[ctx] = 16'(n + 1);
       regs_expect(REG_STATUS, 32'h0, "STATUS with the ring read");
     end
 
     regs_expect(block + CTX_RECORD_COUNT, 32'(JOBS), "RECORD_COUNT");
-    regs_expect(block + REGS_BIN_COUNT, sums[0], "BIN_COUNT");
-    regs_expect(block + REGS_HYPOTHESES, sums[1], "HYPOTHESES");
-    regs_expect(block + REGS_ACCESSES, sums[2], "ACCESSES");
-    regs_expect(block + REGS_SLOT_COUNT, 32'(slots), "SLOT_COUNT");
-    regs_expect(block + REGS_RING_ERROR, 32'h0, "RING_ERROR");
+    regs_expect(block + CTX_BIN_COUNT, sums[0], "BIN_COUNT");
+    regs_expect(block + CTX_HYPOTHESES, sums[1], "HYPOTHESES");
+    regs_expect(block + CTX_ACCESSES, sums[2], "ACCESSES");
+    regs_expect(block + CTX_SLOT_COUNT, 32'(slots), "SLOT_COUNT");
+    regs_expect(block + CTX_RING_ERROR, 32'h0, "RING_ERROR");
 
     // the counters of the other contexts stay at zero
     for (int c = 0; c < CTX; c++) begin
       if (c == ctx) continue;
-      regs_expect(regs_block(c) + CTX_RECORD_COUNT, 32'h0, "another context's RECORD_COUNT");
-      regs_expect(regs_block(c) + REGS_SLOT_COUNT, 32'h0, "another context's SLOT_COUNT");
-      regs_expect(regs_block(c) + REGS_RING_HEAD, 32'h0, "another context's RING_HEAD");
+      regs_expect(env.rings.block(c) + CTX_RECORD_COUNT, 32'h0, "another context's RECORD_COUNT");
+      regs_expect(env.rings.block(c) + CTX_SLOT_COUNT, 32'h0, "another context's SLOT_COUNT");
+      regs_expect(env.rings.block(c) + CTX_RING_HEAD, 32'h0, "another context's RING_HEAD");
     end
 
     // counter clear of CONTROL touches only the named context
     env.apb.write_ok(REGS_CONTROL, 32'h0000_0100 | 32'(1 << ctx));
     regs_expect(REGS_CONTROL, 32'h0000_0100, "CONTROL after a counter clear");
     regs_expect(block + CTX_RECORD_COUNT, 32'h0, "RECORD_COUNT after its clear");
-    regs_expect(block + REGS_SLOT_COUNT, 32'h0, "SLOT_COUNT after its clear");
-    regs_expect(block + REGS_BIN_COUNT, 32'h0, "BIN_COUNT after its clear");
-    regs_expect(block + REGS_HYPOTHESES, 32'h0, "HYPOTHESES after its clear");
-    regs_expect(block + REGS_ACCESSES, 32'h0, "ACCESSES after its clear");
-    regs_expect(block + REGS_RING_HEAD, 32'(JOBS), "RING_HEAD after a counter clear");
+    regs_expect(block + CTX_SLOT_COUNT, 32'h0, "SLOT_COUNT after its clear");
+    regs_expect(block + CTX_BIN_COUNT, 32'h0, "BIN_COUNT after its clear");
+    regs_expect(block + CTX_HYPOTHESES, 32'h0, "HYPOTHESES after its clear");
+    regs_expect(block + CTX_ACCESSES, 32'h0, "ACCESSES after its clear");
+    regs_expect(block + CTX_RING_HEAD, 32'(JOBS), "RING_HEAD after a counter clear");
+    env.rings.reading[ctx] = 1'b1;
   endtask
