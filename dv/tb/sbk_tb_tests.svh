@@ -75,6 +75,7 @@ class sbk_test_runner;
       "short_k":         test_short_k();
       "regs_map":        test_regs_map();
       "regs_rings":      test_regs_rings();
+      "regs_ring_error": test_regs_ring_error();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 

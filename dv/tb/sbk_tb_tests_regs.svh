@@ -214,3 +214,92 @@
     regs_expect(block + CTX_RING_HEAD, 32'(JOBS), "RING_HEAD after a counter clear");
     env.rings.reading[ctx] = 1'b1;
   endtask
+
+  // ===========================================================================
+  // Offload ring write error
+  // ===========================================================================
+
+  task automatic test_regs_ring_error();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    sbk_job     lost;
+    int         ctx;
+    bit [15:0]  block;
+    bit [15:0]  head;
+    bit [31:0]  value;
+    bit [31:0]  words[RECORD_WORDS];
+    int         polls;
+
+    if (!offload) $fatal(1, "regs_ring_error writes the rings over AXI in the offload build");
+    ctx   = $urandom_range(CTX - 1, 0);
+    block = env.rings.block(ctx);
+    load_l5();
+    env.rings.read_head(ctx, head);
+    env.axi.arm_write_error(env.rings.base[ctx],
+                            env.rings.base[ctx] + 40'(RING_RECORD_BYTES * env.rings.entries(ctx) - 1));
+
+    // the first record's write fails
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 1, -2000.0 + real'($urandom_range(4000, 0)));
+    signal = l5_signal(cfg, 0, default_cn0());
+    lost   = offload_job("regs_ring_error_0", ctx, cfg, signal, 0, phase_in_window(cfg, 0),
+                         $urandom_range(199, 0));
+    env.submit_job(lost);
+    polls = 0;
+    do begin
+      repeat (64) @(posedge env.sys.core_clk);
+      env.apb.read_ok(block + CTX_RING_ERROR, value);
+      polls++;
+      if (polls > 100000) $fatal(1, "regs_ring_error: RING_ERROR stays 0x%08h", value);
+    end while (!value[0]);
+
+    checks++;
+    if (value !== {16'h0, 8'(lost.number), 8'h01})
+      `SBK_ERROR(("ctx %0d RING_ERROR 0x%08h, expected job %0d and the failed bit", ctx, value,
+                  lost.number));
+    regs_expect(block + CTX_RING_HEAD, 32'(head), "RING_HEAD after a failed ring write");
+    regs_expect(block + CTX_RECORD_COUNT, 32'h1, "RECORD_COUNT after a failed ring write");
+    env.apb.read_ok(block + CTX_QUEUE, value);
+    checks++;
+    if (value[5] !== 1'b1 || value[2:0] !== 3'd0)
+      `SBK_ERROR(("ctx %0d QUEUE 0x%08h after a failed ring write, expected held and no entry", ctx,
+                  value));
+    env.apb.read_ok(REG_STATUS, value);
+    checks++;
+    if (value[8+ctx] !== 1'b1) `SBK_ERROR(("STATUS 0x%08h lacks the held bit of ctx %0d", value, ctx));
+    regs_expect_irq(ctx, 1'b1, 1'b1, "after a failed ring write");
+
+    // the lost record is still checked, from its copy on the record bus
+    foreach (sbk_hub::records[i]) begin
+      if (sbk_hub::records[i].ctx != 2'(ctx)) continue;
+      sbk_scoreboard::record_words(sbk_hub::records[i], words);
+      break;
+    end
+    void'(env.sb.check_words(ctx, words, sbk_hub::core_cycle, job));
+    if (job != lost) `SBK_ERROR(("regs_ring_error: the lost record is not the failed job's"));
+    void'(env.drop_bus_record(ctx));
+    env.sb.drop_results(lost);
+    env.lost_records[ctx]++;
+
+    env.apb.write_ok(REG_IRQ_STATUS, 32'(1 << ctx));
+    env.apb.write_ok(block + CTX_RING_ERROR, 32'h0);
+    env.apb.read_ok(block + CTX_RING_ERROR, value);
+    checks++;
+    if (value[0] !== 1'b1) `SBK_ERROR(("RING_ERROR cleared by a write of zero"));
+    env.apb.write_ok(block + CTX_RING_ERROR, 32'h1);
+    regs_expect(block + CTX_RING_ERROR, 32'h0, "RING_ERROR after its write-one-to-clear");
+    env.apb.read_ok(block + CTX_QUEUE, value);
+    checks++;
+    if (value[5] !== 1'b0) `SBK_ERROR(("ctx %0d QUEUE 0x%08h still held after RING_ERROR cleared", ctx,
+                                       value));
+
+    // the next record lands on the entry of the lost one
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 1, -2000.0 + real'($urandom_range(4000, 0)));
+    signal = l5_signal(cfg, 0, default_cn0());
+    job    = offload_job("regs_ring_error_1", ctx, cfg, signal, 0, phase_in_window(cfg, 0),
+                         $urandom_range(199, 0));
+    env.submit_job(job);
+    env.wait_records(1);
+    regs_expect(block + CTX_RING_HEAD, 32'(head + 1), "RING_HEAD after the next record");
+    regs_expect(block + CTX_RECORD_COUNT, 32'h2, "RECORD_COUNT after the next record");
+  endtask

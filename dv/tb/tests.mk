@@ -39,6 +39,7 @@ $(eval $(call top_test,rewrite_while_queued_s101,rx,rewrite_while_queued,101,SBK
 $(eval $(call top_test,regs_map,ax,regs_map,40,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,regs_map,rx,regs_map,41,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,regs_rings,rx,regs_rings,42,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,regs_ring_error,ax,regs_ring_error,43,SBK_LAYOUT_SIZE))
 
 # Seed 24: noise in one of the eight blocks lets another pilot alignment win
 # at the injected phase and bin, so the combination is not recovered. The

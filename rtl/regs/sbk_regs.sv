@@ -92,6 +92,7 @@ module sbk_regs
   logic        [        CTX-1:0][RING_COUNT_W-1:0]     ring_head;
   logic        [        CTX-1:0][RING_COUNT_W-1:0]     ring_tail;
   logic        [        CTX-1:0]                       ring_error;
+  logic        [        CTX-1:0]                       ring_error_more;
   logic        [        CTX-1:0][     JOB_W-1:0]       ring_error_job;
 
   // counters
@@ -325,7 +326,10 @@ module sbk_regs
       ADDR_RING_SIZE: context_word = 32'(ring_size[held_ctx]);
       ADDR_RING_HEAD: context_word = 32'(ring_head[held_ctx]);
       ADDR_RING_TAIL: context_word = 32'(ring_tail[held_ctx]);
-      ADDR_RING_ERROR: context_word = {16'b0, ring_error_job[held_ctx], 7'b0, ring_error[held_ctx]};
+      ADDR_RING_ERROR:
+      context_word = {
+        16'b0, ring_error_job[held_ctx], 6'b0, ring_error_more[held_ctx], ring_error[held_ctx]
+      };
       ADDR_SLOT_COUNT: context_word = slot_count[held_ctx];
       ADDR_BIN_COUNT: context_word = bin_count[held_ctx];
       ADDR_HYPOTHESES: context_word = hypotheses[held_ctx];
@@ -646,23 +650,28 @@ module sbk_regs
     end
   end
 
-  // An event in the same cycle as its clear wins, so it is never lost
+  // An event in the same cycle as its clear wins, so it is never lost. A
+  // held context takes no new record, so its ring has no room.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ring_head      <= '0;
-      ring_error     <= '0;
-      ring_error_job <= '0;
-      ring_room      <= '0;
-      irq_status     <= '0;
-      irq            <= '0;
+      ring_head       <= '0;
+      ring_error      <= '0;
+      ring_error_more <= '0;
+      ring_error_job  <= '0;
+      ring_room       <= '0;
+      irq_status      <= '0;
+      irq             <= '0;
     end else begin
-      ring_room  <= room_after;
-      ring_error <= ring_error & ~error_clear;
-      irq_status <= irq_status & ~irq_clear;
+      ring_room       <= room_after & ~ring_error;
+      ring_error      <= ring_error & ~error_clear;
+      ring_error_more <= ring_error_more & ~error_clear;
+      irq_status      <= irq_status & ~irq_clear;
 
       if (record_fire) begin
         irq_status[ring_ctx] <= 1'b1;
-        if (ring_failed) begin
+        if (ring_failed && ring_error[ring_ctx] && !error_clear[ring_ctx]) begin
+          ring_error_more[ring_ctx] <= 1'b1;
+        end else if (ring_failed) begin
           ring_error[ring_ctx]     <= 1'b1;
           ring_error_job[ring_ctx] <= records.record.job;
         end else begin
