@@ -3,9 +3,9 @@
    interface.rst : ports, registers, descriptor and record
    ==========================================================================
 
-====================================
+=====================================
 Springbok-ACQ Interface Specification
-====================================
+=====================================
 
 The engine is delivered in two builds with one register map. The receiver
 build ``sbk_top_rx`` captures front-end samples into two on-chip snapshot
@@ -66,7 +66,12 @@ The offload build adds a full AXI4 master. Every read uses ARID 0, INCR
 bursts of 16 beats of 16 bytes (ARLEN 15, ARSIZE 4), 256-byte aligned. At
 most 16 bursts are outstanding, and RREADY stays high while the core is out
 of reset. The write channels carry the result rings of section 2.5, one
-burst of 8 beats of 16 bytes per record with AWID 0.
+INCR burst of 8 beats of 16 bytes per record (AWID 0, AWLEN 7, AWSIZE 4,
+AWCACHE 0011, AWPROT 0, every WSTRB bit set), at most one burst at a time.
+WVALID does not wait for AWREADY, and AWVALID does not wait for WREADY, so
+the slave may take the address and data channels in either order. BREADY
+stays high while the core is out of reset, and BRESP bit 1 marks a failed
+write.
 
 .. table:: Offload ports
 
@@ -93,7 +98,9 @@ burst of 8 beats of 16 bytes per record with AWID 0.
    ================ ===== ====== ===========================================
 
 Byte ``i`` of a read beat is the sample at address ``araddr + 16 beat +
-i``.
+i``. Beat ``b`` of a ring write carries record words ``4b`` to ``4b + 3``,
+word ``4b + i`` in bytes ``4i`` to ``4i + 3``, least significant byte
+first.
 
 2. Registers
 ============
@@ -102,12 +109,39 @@ i``.
 ----------------
 
 Registers are 32 bits wide at word-aligned byte addresses. Every access
-completes with PREADY; an access that the engine must refuse completes with
-PSLVERR and changes nothing. Reads of unmapped addresses return 0 without
-error, and writes to them and to read-only registers are ignored. Reads
-and descriptor writes complete after two wait states, and a submission may
-hold PREADY low for a few more cycles while the scheduler checks the
-descriptor.
+completes with PREADY, and an access that the engine must refuse completes
+with PSLVERR and changes nothing. Reads of unmapped addresses return 0
+without error, and writes to them and to read-only registers are ignored.
+PSTRB and PPROT are ignored, and address bits 1:0 are taken as 0.
+
+The number of wait states depends on the access, as listed below. A read
+returns the register's value in the cycle before PREADY.
+
+.. table:: Wait states
+
+   ================================================= =========================
+   Access                                            Wait states
+   ================================================= =========================
+   Write to a global register                        1
+   Read of a register, write to a context register   2
+   Read of the ring window (receiver build)          4
+   CODE_DATA write                                   2 or more, until the code
+                                                     store takes the word
+   CAPTURE write                                     2 or more, until the
+                                                     ingest answers
+   SUBMIT write                                      2 or more, until the
+                                                     scheduler answers
+   ================================================= =========================
+
+A CODE_DATA or CAPTURE write that is refused without asking the unit
+behind it (a code set named by a queued job, a release of a slot named by
+a queued job, any capture in the offload build) completes after 1 wait
+state with PSLVERR, and a CODE_DATA write past word 324 completes after 1
+wait state and is ignored.
+
+A SUBMIT write to a context with an ABORT still pending is offered to the
+scheduler only after the scheduler has taken the abort, so an abort never
+flushes a job submitted after it.
 
 2.2 Global registers
 --------------------
@@ -123,13 +157,25 @@ The global registers sit at the bottom of the map.
    0x004   BUILD        RO    [7:0] log2 N, [15:8] log2 W max, [16] build
                               (0 receiver, 1 offload)
    0x008   STATUS       RO    [3:0] context has a job running, [4] any job
-                              running
+                              running, [11:8] context held by a ring error,
+                              [15:12] context's ring full, [16] a ring write
+                              in progress
    0x00C   CODE_SEL     RW    [3:0] code set, [24:16] word address
    0x010   CODE_DATA    WO    Writes the addressed code word and advances
                               the word address
-   0x014   IRQ_STATUS   W1C   [3:0] a record was written for the context
+   0x014   IRQ_STATUS   W1C   [3:0] the context's ring write ended, with
+                              the record written or failed
    0x018   IRQ_ENABLE   RW    [3:0] interrupt enables, reset 0
+   0x01C   VERSION      RO    [7:0] minor 0, [15:8] major 1
+   0x040   CONTROL      RW    [3:0] counter clear per context, reads 0,
+                              [8] interrupt master enable, reset 1
    ======= ============ ===== ===============================================
+
+ID, VERSION and BUILD identify the block and its build. Writing 1 to
+bit ``c`` of CONTROL clears the counters of context ``c`` (RECORD_COUNT,
+SLOT_COUNT, BIN_COUNT, HYPOTHESES and ACCESSES), and an event counted in
+the same cycle counts after the clear. Bit 8 of CONTROL gates every
+interrupt output at once.
 
 A code set is written as 325 words. Words 0 to 319 hold primary chips
 ``32w`` to ``32w + 31`` in bits 0 to 31, words 320 to 323 hold secondary
@@ -188,12 +234,14 @@ Each context ``c`` has a block at ``0x100 + 0x100 c``.
    0x44         SUBMIT_STATUS   RO    [3:0] status of the last submission,
                                       [15:8] job number of the last accepted
    0x48         QUEUE           RO    [2:0] allocated entries, [4] running,
-                                      [5] held by a ring error
-   0x4C         ABORT           WO    Any write aborts the running job and
-                                      flushes the queue
+                                      [5] held by a ring error, [6] abort
+                                      pending
+   0x4C         ABORT           WO    Any write requests an abort of the
+                                      running job and a flush of the queue
    0x50         SETUP           RW    [3:0] weight, reset 1, 0 serves as 1,
                                       [8] high priority, reset 0
-   0x54         RECORD_COUNT    RO    Records written for the context
+   0x54         RECORD_COUNT    RO    Records of the context whose ring
+                                      write ended, written or failed
    0x58         TIMEOUT         RW    [23:0] job timeout in units of 1,024
                                       core cycles, 0 for none, reset 0
    0x5C         CODE_PART       RW    [15:0] code sets of the partition,
@@ -205,25 +253,36 @@ Each context ``c`` has a block at ``0x100 + 0x100 c``.
                                       39:12, offload build), reset 0
    0x68         WINDOW_LAST     RW    [27:0] last 4 KB page of the window,
                                       reset 0xFFFFFFF
-   0x6C         RING_BASE_LO    RW    Ring base address [31:7] in bits 31:7
-                                      (offload build)
-   0x70         RING_BASE_HI    RW    [7:0] ring base address [39:32]
-   0x74         RING_SIZE       RW    [3:0] log2 of the ring's entries
-   0x78         RING_HEAD       RO    [15:0] records written, modulo 2^16
+   0x6C         RING_BASE_LO    RW    Ring base address [31:7] in bits 31:7,
+                                      reset 0 (used by the offload build)
+   0x70         RING_BASE_HI    RW    [7:0] ring base address [39:32],
+                                      reset 0
+   0x74         RING_SIZE       RW    [3:0] log2 of the ring's entries,
+                                      reset 0
+   0x78         RING_HEAD       RO    [15:0] records written, modulo 2^16,
+                                      reset 0
    0x7C         RING_TAIL       RW    [15:0] records read by software,
-                                      modulo 2^16
-   0x80         RING_ERROR      W1C   [0] a ring write failed, [15:8] its
-                                      job number
-   0x84         SLOT_COUNT      RO    Slots served
-   0x88         BIN_COUNT       RO    Bins committed
-   0x8C         HYPOTHESES      RO    Hypotheses of committed bins
-   0x90         ACCESSES        RO    Accesses of committed bins
+                                      modulo 2^16, reset 0
+   0x80         RING_ERROR      W1C   [0] a ring write failed, [1] another
+                                      failed while bit 0 was set, [15:8]
+                                      job number of the first
+   0x84         SLOT_COUNT      RO    Slots issued, noise passes and bins,
+                                      retries included
+   0x88         BIN_COUNT       RO    Sum of record word 1 bits 7:0
+   0x8C         HYPOTHESES      RO    Sum of record word 5
+   0x90         ACCESSES        RO    Sum of record word 6
    ============ =============== ===== ========================================
 
 Setup, timeout and partition registers may be written at any time. A
 partition is checked at submission only, and a new weight or priority
-applies from the next slot decision. The counters wrap modulo 2^32 and
-are cleared by the core reset only.
+applies from the next slot decision. The counters wrap modulo 2^32, and
+they are cleared by the core reset and by CONTROL. The record counters
+add a record's fields when its ring write ends, whether or not it failed.
+
+An ABORT write completes at once and sets the context's abort request,
+which QUEUE bit 6 shows until the scheduler takes it. Requests of several
+contexts are taken lowest context first. Further ABORT writes to a context
+whose request is pending add nothing.
 
 2.5 Result rings
 ----------------
@@ -233,21 +292,42 @@ of 32 words per record, in the order of section 4. The ring holds
 ``2^RING_SIZE`` entries, and record ``r`` of the context goes to entry
 ``r mod 2^RING_SIZE``. RING_HEAD counts the records written and RING_TAIL
 the records that software has read, so the ring holds ``RING_HEAD -
-RING_TAIL`` records modulo 2^16, and it is full when that equals its size.
-In the offload build entry ``e`` lies at byte address ``RING_BASE + 128 e``
-and is written as one AXI4 burst of 8 beats. In the receiver build the
-rings are on chip and hold at most 8 entries (RING_SIZE above 3 serves as
-3), and word ``w`` of entry ``e`` of context ``c`` reads at ``0x1000 +
-0x400 c + 0x80 e + 4 w``.
+RING_TAIL`` records modulo 2^16, and it is full when that is at least its
+size. A RING_TAIL write that puts the tail past the head therefore leaves
+the ring full, never empty.
 
-RING_HEAD advances when the entry is completely written, which in the
-offload build is its write response. The context's interrupt status bit is
-set at the same time. A context whose ring is full keeps its next record
+In the offload build entry ``e`` lies at byte address ``RING_BASE + 128 e``
+and is written as one AXI4 burst of 8 beats. The address wraps modulo
+2^40 and is not checked against the context's window. In the receiver
+build the rings are on chip and hold at most 8 entries (RING_SIZE above 3
+serves as 3), and word ``w`` of entry ``e`` of context ``c`` reads at
+``0x1000 + 0x400 c + 0x80 e + 4 w``. Writes to that window are ignored, and
+in the offload build it reads as 0. The core reset does not clear the
+entries, so an entry holds a record only between RING_TAIL and RING_HEAD.
+
+Records are written one at a time, in the order in which the datapath ends
+the jobs, so every context's records reach its ring in queue order. The
+queue entry of a job is freed when its ring write ends. RING_HEAD advances
+when the entry is completely written (in the offload build, at its write
+response), so an entry read after RING_HEAD has moved past it holds the
+new record. The context's interrupt status bit is set at the same time. A context whose ring is full keeps its next record
 and gets no slot until software advances RING_TAIL, and the other contexts
-go on. A write response with an error latches the job number in
-RING_ERROR, frees the queue entry, sets the interrupt status bit and holds
-the context, which gets no slot until software clears RING_ERROR, while
-RING_HEAD does not advance.
+go on. The scheduler ends a job only when the context's ring has an entry
+for its record, counting a record being written as holding an entry.
+
+A write response with an error latches the job number in RING_ERROR, frees
+the queue entry, sets the interrupt status bit and holds the context,
+while RING_HEAD does not advance and the next record goes to the same
+entry. A held context gets no slot and ends no job until software clears
+RING_ERROR by writing 1 to bit 0, which also clears bit 1. A second failed
+write while bit 0 is set keeps the first job number and sets bit 1. Every
+job that ends is thus reported once, by its ring entry or by RING_ERROR,
+even after a full ring.
+
+RING_BASE and RING_SIZE apply from the next record whose write starts.
+Software should change them only while the ring is empty and no job of the
+context is queued. A smaller size with records still unread leaves the
+ring full until software has read down to the new size.
 
 2.6 Scheduling
 --------------
@@ -292,6 +372,18 @@ contexts' records do not change.
 
 Checks are made in the order of the table, and the first failing one is
 reported.
+
+2.7 Interrupts
+--------------
+
+Each context has one level interrupt, ``irq[c]``, which is high while
+IRQ_STATUS bit ``c``, IRQ_ENABLE bit ``c`` and CONTROL bit 8 are all set.
+The output is registered and follows the status and enable bits one cycle
+later. IRQ_STATUS bit ``c`` is set by nothing but the end of a ring write
+of context ``c``, whether the record was written or the write failed, and
+is cleared by writing 1 to it. A set and a clear in the same cycle leave
+the bit set. Software that reads RING_HEAD and RING_ERROR after clearing
+the bit misses no record.
 
 3. Descriptor
 =============
@@ -410,13 +502,24 @@ are zero.
 
 Each reset may be asserted alone at any time. The core reset returns every
 register, queue and unit of the core domain to its reset state and drops
-any job in progress without a record. While it is asserted, PREADY and
-RREADY stay low and no AXI request is issued. For 4,096 core cycles after
-the core reset ends, the offload build issues no read and accepts and
-discards every read beat, because reads issued before the reset may still
-return. The system must therefore return every read within 4,096 core
-cycles of its request. In the receiver build the
-front end then drops its samples and counts them in DROPPED.
+any job in progress without a record, including a record whose ring write
+has started. From the first core clock edge of the reset until it ends,
+PREADY, RREADY and BREADY stay low and no AXI request is issued. An APB
+access in progress when the reset begins is dropped without PREADY and
+must be started again. The first APB access after the reset may begin in
+the cycle after the reset ends and is served normally. The rings are empty
+after the reset, because RING_HEAD and RING_TAIL are 0, while the receiver
+build's ring entries keep their old contents.
+
+For 4,096 core cycles after the core reset ends, the offload build issues
+no read and no ring write, and it accepts and discards every read beat and
+write response, because transfers issued before the reset may still
+complete. The system must therefore return every read and every write
+response within 4,096 core cycles of its request. A core reset in the
+middle of a ring write can leave a burst whose address was taken with
+fewer than 8 data beats, so the write channels of the interconnect must be
+reset together with the core. In the receiver build the front end drops
+its samples while the core is in reset and counts them in DROPPED.
 
 The front-end reset clears the front-end sample count and aborts a capture
 in progress, which leaves its slots free. Each reset is carried into the
@@ -424,4 +527,66 @@ other domain by a request and acknowledge handshake, and the sample FIFO
 stays empty until both sides acknowledge. While the handshake is
 incomplete, the linked bit of SLOT_STATUS reads 0 and a capture is refused.
 A capture request made after the linked bit reads 1 stores no sample from
-before it.
+before it. The front-end reset changes no register of the core domain
+other than SLOT_STATUS, SLOT0_FIRST, SLOT1_FIRST and DROPPED.
+
+6. Concurrent requests
+======================
+
+Requests from software, the datapath and the memory system can meet on one
+register, entry or resource in the same cycle. The outcome in each such
+case is given below. Where the table says that the order is free, either
+order can occur and software must accept both.
+
+.. table:: Outcome of concurrent requests
+
+   ============================ ================================================
+   Requests                     Outcome
+   ============================ ================================================
+   Read and datapath update     A read of RING_HEAD, RING_ERROR, QUEUE, STATUS,
+                                IRQ_STATUS or a counter returns the value in
+                                the cycle before PREADY, and an update in a
+                                later cycle is seen by the next read
+   Ring read and ring write     In the receiver build an APB read of the ring
+                                window takes the RAM port, and the record write
+                                waits a cycle. Entries between RING_TAIL and
+                                RING_HEAD never change
+   RING_TAIL and ring write     Both take effect. A record is written only to
+                                an entry that the ring has free, so no unread
+                                record is overwritten. Room made by the tail
+                                write is seen from the next cycle
+   RING_BASE or RING_SIZE       The write applies from the next record whose
+   and ring write               write starts
+   Two contexts' records        Written one at a time, in the order in which
+                                the datapath ends the jobs. The order between
+                                contexts is free
+   IRQ_STATUS clear and set     The bit stays set
+   RING_ERROR clear and a       The new failure is latched as the first, with
+   failed write                 its job number
+   CONTROL clear and a count    The counter holds the new event alone
+   SUBMIT and a full queue      QUEUE_FULL with PSLVERR, nothing is queued, and
+                                the queue is unchanged
+   SUBMIT after ABORT           The submission waits until the scheduler has
+                                taken the abort, so the new job is queued
+                                behind the flushed entries and is not flushed
+   ABORT and job completion     A job whose last bin has committed before the
+                                scheduler takes the abort keeps its own record
+                                status, and the abort flushes the entries
+                                behind it. With no job running and no entry
+                                queued the abort does nothing
+   ABORT and a full ring        The ABORTED and FLUSHED records wait for ring
+                                entries like any record, each one in queue
+                                order, while the other contexts go on
+   CAPTURE and a job            A capture into a slot that is not free, and a
+                                release of a slot that an allocated entry
+                                names, complete with PSLVERR, so a queued or
+                                running job never sees its slot change
+   CODE_DATA and a job          A write to a code set that an allocated entry
+                                names completes with PSLVERR
+   Setup write and slot         The order of a SETUP, TIMEOUT or partition
+   decision                     write and a slot decision in the same cycle
+                                is free
+   Ring write and a held        A record that reaches the registers while its
+   context                      context is held is written if its ring has
+                                room
+   ============================ ================================================

@@ -223,8 +223,39 @@ commits it ends the job.
 8. Registers
 ============
 
-The registers decode APB, hold the descriptor staging words, pass
-submissions to the scheduler and wait for its answer, write code words to
-the sequencer, pass capture commands to the ingest, and keep each
-context's most recent record and record count. A written record sets the
-context's interrupt status bit.
+The registers decode APB, hold the descriptor staging words and the
+context setup, pass submissions to the scheduler and wait for its answer,
+write code words to the sequencer, pass capture commands to the ingest,
+and write every record into its context's result ring. ``sbk_regs`` holds
+the register file and the ring state, ``sbk_regs_ring_rx`` the on-chip
+rings of the receiver build and ``sbk_regs_ring_ax`` the AXI4 ring writer
+of the offload build.
+
+An access is decoded from the APB inputs in its first cycle, and the
+decode is registered. Reads and context-block writes take effect in the
+next cycle from the registered decode, so the read multiplexer and the
+write enables start from registers, and the read data is registered onto
+PRDATA. Global writes take effect in the first cycle.
+
+The context setup reaches the scheduler as ``sbk_ctx_cfg_t`` per context,
+with a weight of 0 passed on as 1. An ABORT write sets a pending bit, and
+pending aborts are offered to the scheduler one at a time, lowest context
+first, with ``abort_valid`` held until ``abort_ready``. A submission to a
+context with an abort pending is held back until the abort is taken.
+``ring_room`` is registered and is high when the context's ring would
+still have a free entry after the record being written, if any, and no
+ring error is latched. ``held`` is the latched ring error. ``slot_valid``
+pulses count SLOT_COUNT.
+
+A record on the record interface starts a ring write when no other write
+is in flight and its ring is not full. The registers raise ``ready`` only
+when the entry has been written or its write has failed, so the peak unit
+holds the record until then and the scheduler frees the queue entry after
+the ring write. The ring writer of the receiver build stages one word a
+cycle into the ring RAM (``sbk_ram_sp``, 4 contexts by 8 entries by 32
+words), and an APB read of the ring window takes the RAM port for one
+cycle, during which the staged word waits. The writer of the offload build
+computes the entry address, then drives the address and the first data
+beat together and advances each channel on its own handshake, and waits
+for the write response. It issues no write for 4,096 cycles after reset
+and drops any response meanwhile.
