@@ -73,6 +73,9 @@ class sbk_test_runner;
       "exponent_change": test_exponent_change();
       "reset_outstanding": test_reset_outstanding();
       "short_k":         test_short_k();
+      "regs_map":        test_regs_map();
+      "regs_rings":      test_regs_rings();
+      "regs_ring_error": test_regs_ring_error();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1280,4 +1283,11 @@ class sbk_test_runner;
     checks++;
     env.wait_records(1);
   endtask
+
+  // ===========================================================================
+  // Register, ring and interrupt tests
+  // ===========================================================================
+
+`include "sbk_tb_tests_regs.svh"
+
 endclass
