@@ -19,6 +19,7 @@ module sbk_peak_checker
     input logic                    end_valid,
     input logic                    end_ready,
     input sbk_tag_t                end_tag,
+    input sbk_status_e             end_status,
     input logic                    record_valid,
     input logic                    record_ready,
     input sbk_record_t             record,
@@ -122,7 +123,8 @@ module sbk_peak_checker
   assert_end_once :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    end_fire |-> running[end_tag.ctx] && job[end_tag.ctx] == end_tag.job
+    end_fire |-> (end_status == STATUS_FLUSHED) ? !running[end_tag.ctx]
+                                                : running[end_tag.ctx] && job[end_tag.ctx] == end_tag.job
   )
   else
     $error(
@@ -206,6 +208,7 @@ bind sbk_peak sbk_peak_checker u_peak_checker (
     .end_valid   (jobs.end_valid),
     .end_ready   (jobs.end_ready),
     .end_tag     (jobs.end_tag),
+    .end_status  (jobs.end_status),
     .record_valid(records.valid),
     .record_ready(records.ready),
     .record      (records.record),
