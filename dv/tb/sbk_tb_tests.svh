@@ -76,6 +76,11 @@ class sbk_test_runner;
       "regs_map":        test_regs_map();
       "regs_rings":      test_regs_rings();
       "regs_ring_error": test_regs_ring_error();
+      "sched_shares":    test_sched_shares();
+      "sched_priority":  test_sched_priority();
+      "sched_abort":     test_sched_abort();
+      "sched_timeout":   test_sched_timeout();
+      "sched_partition": test_sched_partition();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1289,5 +1294,11 @@ class sbk_test_runner;
   // ===========================================================================
 
 `include "sbk_tb_tests_regs.svh"
+
+  // ===========================================================================
+  // Scheduler tests
+  // ===========================================================================
+
+`include "sbk_tb_tests_sched.svh"
 
 endclass

@@ -40,6 +40,11 @@ $(eval $(call top_test,regs_map,ax,regs_map,40,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,regs_map,rx,regs_map,41,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,regs_rings,rx,regs_rings,42,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,regs_ring_error,ax,regs_ring_error,43,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_shares,ax,sched_shares,50,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_priority,ax,sched_priority,51,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_abort,ax,sched_abort,52,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_timeout,ax,sched_timeout,53,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_partition,ax,sched_partition,54,SBK_LAYOUT_SIZE))
 
 # Seed 24: noise in one of the eight blocks lets another pilot alignment win
 # at the injected phase and bin, so the combination is not recovered. The
