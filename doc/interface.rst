@@ -344,12 +344,15 @@ no slot to issue while it waits for its last bins to commit. On its next
 turn the weight is added to the credits kept, up to twice the weight. A
 priority job that becomes ready while the sequencer holds a speculative
 bin of another context kills that bin, which runs again later, and the
-context gets its credit back.
+context gets its credit back. SLOT_COUNT counts such a bin once when the
+sequencer took it and again when it runs.
 
 Abort ends the running job of the context with ABORTED and writes one
 FLUSHED record for every entry behind it, in queue order. A timeout ends
 the job with TIMEOUT when more than ``1024 TIMEOUT`` core cycles have
-passed since its first slot was issued. The ended job's tag is broadcast
+passed since its first slot was issued. The timeout is counted on a
+1,024-cycle tick, so the job is stopped at most ``1024 (TIMEOUT + 1)``
+cycles after its first slot. The ended job's tag is broadcast
 to every unit, which drops its work at frame granularity, so the other
 contexts' records do not change.
 
