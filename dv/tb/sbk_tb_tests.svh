@@ -81,6 +81,7 @@ class sbk_test_runner;
       "sched_abort":     test_sched_abort();
       "sched_timeout":   test_sched_timeout();
       "sched_partition": test_sched_partition();
+      "sched_mix":       test_sched_mix();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 

@@ -298,3 +298,58 @@
     env.wait_records(1);
     checks++;
   endtask
+
+  // ===========================================================================
+  // Retry, read error and preemption in one run
+  // ===========================================================================
+
+  // Context 0 retries overflowing bins, context 1 meets a read error on the
+  // first burst of a bin under random latency, context 2 runs a long pilot
+  // job and priority context 3 arrives in the middle. Every record must
+  // match its solo model run.
+  task automatic test_sched_mix();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     retried;
+    sbk_job     failed;
+    sbk_job     job;
+    sbk_tag_t   tag;
+    int         seen;
+
+    if (!offload) $fatal(1, "sched_mix runs in the offload build");
+    env.axi.max_latency = 600;
+    load_l5();
+    env.apb.write_ok(sched_block(2) + CTX_SETUP, 32'h0000_0003);
+    env.apb.write_ok(sched_block(3) + CTX_SETUP, 32'h0000_0101);
+
+    cfg    = l5_dual_cfg(10, LOG2_W_MIN, 3, -750.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    signal.cw_amplitude = 10.0;
+    signal.cw_hz        = 3100.0;
+    retried = offload_job("mix_retry", 0, cfg, signal, 1, phase_in_window(cfg, 0),
+                          $urandom_range(199, 0));
+    retried.expect_retry = 1'b1;
+    env.submit_job(retried);
+
+    failed = sched_job("mix_error", 1, l5_dual_cfg(4, LOG2_W_MIN, 4, -250.0));
+    failed.expect_axi_error = 1'b1;
+    failed.fail_bin         = $urandom_range(3, 1);
+    tag     = '0;
+    tag.ctx = 2'd1;
+    tag.job = 8'(env.next_job[1]);
+    tag.bin = 8'(failed.fail_bin);
+    env.axi.arm_error(tag);
+    env.submit_job(failed);
+
+    job = sched_job("mix_pilot", 2, pilot_cfg(2, 8, 0.0));
+    env.submit_job(job);
+
+    seen = sched_slots_of(0, 0);
+    while (sched_slots_of(0, 0) < seen + 3) sched_cycles(16);
+    job = sched_job("mix_priority", 3, pilot_cfg(1, 2, 1000.0));
+    env.submit_job(job);
+
+    env.wait_records(4);
+    if (!env.axi.injected) `SBK_ERROR(("sched_mix: no burst of bin %0d was read", failed.fail_bin));
+    checks++;
+  endtask
