@@ -82,6 +82,7 @@ class sbk_test_runner;
       "sched_timeout":   test_sched_timeout();
       "sched_partition": test_sched_partition();
       "sched_mix":       test_sched_mix();
+      "sched_isolation": test_sched_isolation();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 

@@ -49,6 +49,19 @@
     return count;
   endfunction
 
+  // Waits until a bin of the job has committed on job_bus
+  task automatic sched_wait_commit(int ctx, int number);
+    bit committed;
+    committed = 1'b0;
+    while (!committed) begin
+      foreach (sbk_hub::bin_events[i])
+        if (sbk_hub::bin_events[i].tag.ctx == 2'(ctx) && sbk_hub::bin_events[i].tag.job == 8'(number)
+            && !sbk_hub::bin_events[i].tag.noise && sbk_hub::bin_events[i].commit)
+          committed = 1'b1;
+      if (!committed) sched_cycles(16);
+    end
+  endtask
+
   // ===========================================================================
   // Shares of four backlogged contexts
   // ===========================================================================
@@ -201,7 +214,6 @@
     sbk_job aborted;
     sbk_job flushed[2];
     sbk_job other;
-    bit     committed;
 
     if (!offload) $fatal(1, "sched_abort runs in the offload build");
     load_l5();
@@ -216,14 +228,7 @@
     other = sched_job("other", 2, l5_dual_cfg(4, LOG2_W_MIN, 3, 250.0));
     env.submit_job(other);
 
-    committed = 1'b0;
-    while (!committed) begin
-      foreach (sbk_hub::bin_events[i])
-        if (sbk_hub::bin_events[i].tag.ctx == 2'd0 && sbk_hub::bin_events[i].tag.job == 8'(aborted.number)
-            && !sbk_hub::bin_events[i].tag.noise && sbk_hub::bin_events[i].commit)
-          committed = 1'b1;
-      if (!committed) sched_cycles(16);
-    end
+    sched_wait_commit(0, aborted.number);
     sched_cycles($urandom_range(400, 0));
     env.apb.write_ok(sched_block(0) + CTX_ABORT, 32'h1);
     env.wait_records(4);
@@ -256,9 +261,10 @@
   // Partitions
   // ===========================================================================
 
-  // Code sets and the AXI window outside the partition are refused with
-  // BAD_PARTITION, which is checked after every other field. A job inside a
-  // narrowed partition runs.
+  // The limits of the data, exhaustive and full-code-space modes are
+  // checked with the code sets each mode names. Code sets and the AXI window
+  // outside the partition are refused with BAD_PARTITION, which is checked
+  // after every other field. A job inside a narrowed partition runs.
   task automatic test_sched_partition();
     sbk_job     job;
     sbk_job_cfg cfg;
@@ -272,6 +278,17 @@
     last_byte  = job.cfg.base + 40'(job.cfg.length) - 40'd1;
     first_page = job.cfg.base[39:12];
     last_page  = last_byte[39:12];
+
+    // mode limits and the code sets each mode names
+    cfg = job.cfg.copy(); cfg.mode = MODE_DATA; cfg.k = 5'd11;        refuse(1, cfg, SUBMIT_BAD_K);
+    cfg = job.cfg.copy(); cfg.mode = MODE_EXHAUSTIVE; cfg.k = 5'd11;  refuse(1, cfg, SUBMIT_BAD_K);
+    cfg = job.cfg.copy(); cfg.mode = MODE_FULL; cfg.k = 5'd1;         refuse(1, cfg, SUBMIT_BAD_K);
+    cfg = job.cfg.copy(); cfg.mode = MODE_EXHAUSTIVE; cfg.channel = 1'b1;
+    cfg.pilot_set = SET_SPARE;                                         refuse(1, cfg, SUBMIT_BAD_CODES);
+    cfg = job.cfg.copy(); cfg.mode = MODE_EXHAUSTIVE; cfg.channel = 1'b0;
+    cfg.pilot_set = SET_SPARE; cfg.bin_count = 8'd0;                   refuse(1, cfg, SUBMIT_BAD_BINS);
+    cfg = job.cfg.copy(); cfg.mode = MODE_DATA; cfg.channel = 1'b1;
+    cfg.pilot_set = SET_SPARE; cfg.bin_count = 8'd0;                   refuse(1, cfg, SUBMIT_BAD_BINS);
 
     // code sets
     env.apb.write_ok(sched_block(1) + CTX_CODE_PART, 32'(16'hFFFF & ~(16'h1 << SET_NOISE)));
@@ -351,5 +368,62 @@
 
     env.wait_records(4);
     if (!env.axi.injected) `SBK_ERROR(("sched_mix: no burst of bin %0d was read", failed.fail_bin));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Abort and timeout in the receiver build
+  // ===========================================================================
+
+  // Contexts 0 and 2 each capture a slot. Context 0's job is aborted after
+  // its first commit with a second job queued, then a third one times out,
+  // while context 2's two jobs run beside them and must match the model.
+  task automatic test_sched_isolation();
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    sbk_job          aborted;
+    longint unsigned first[2];
+
+    if (offload) $fatal(1, "sched_isolation runs in the receiver build");
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 4, -500.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    load_l5();
+    env.fe.source = signal;
+    env.wait_linked(100000);
+    env.capture_slot(0, 0, 1'b0, first[0]);
+    env.capture_slot(2, 1, 1'b0, first[1]);
+
+    cfg.start = 20'($urandom_range(12, 1));
+    aborted = receiver_job("rx_aborted", 0, cfg, signal, 1, 0, first[0]);
+    aborted.truth.valid = 1'b0;
+    aborted.end_status  = STATUS_ABORTED;
+    env.submit_job(aborted);
+    cfg = l5_dual_cfg(2, LOG2_W_MIN, 2, 0.0);
+    cfg.start = 20'($urandom_range(12, 1));
+    job = receiver_job("rx_flushed", 0, cfg, signal, 0, 0, first[0]);
+    job.truth.valid = 1'b0;
+    job.end_status  = STATUS_FLUSHED;
+    env.submit_job(job);
+    for (int n = 0; n < 2; n++) begin
+      cfg = l5_dual_cfg(4, LOG2_W_MIN, 3, -250.0 + 500.0 * n);
+      cfg.start = 20'($urandom_range(12, 1));
+      job = receiver_job($sformatf("rx_other_%0d", n), 2, cfg, signal, 0, 1, first[1]);
+      job.truth.valid = 1'b0;
+      env.submit_job(job);
+    end
+
+    sched_wait_commit(0, aborted.number);
+    env.apb.write_ok(sched_block(0) + CTX_ABORT, 32'h1);
+    env.wait_records(2);
+
+    env.apb.write_ok(sched_block(0) + CTX_TIMEOUT, 32'd20);
+    cfg = l5_dual_cfg(4, LOG2_W_MIN, 6, -750.0);
+    cfg.start = 20'($urandom_range(12, 1));
+    job = receiver_job("rx_timed", 0, cfg, signal, 0, 0, first[0]);
+    job.truth.valid = 1'b0;
+    job.end_status  = STATUS_TIMEOUT;
+    env.submit_job(job);
+    env.wait_records(3);
     checks++;
   endtask
