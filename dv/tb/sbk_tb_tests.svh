@@ -83,6 +83,7 @@ class sbk_test_runner;
       "sched_partition": test_sched_partition();
       "sched_mix":       test_sched_mix();
       "sched_isolation": test_sched_isolation();
+      "sched_ring_full": test_sched_ring_full();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 

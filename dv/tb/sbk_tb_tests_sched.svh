@@ -427,3 +427,40 @@
     env.wait_records(3);
     checks++;
   endtask
+
+  // ===========================================================================
+  // Abort with a full ring
+  // ===========================================================================
+
+  // Context 0 has a one-entry ring and three jobs queued behind its running
+  // one. After the abort the ring holds the ABORTED record, the three queued
+  // entries stay allocated until software reads the ring, and their FLUSHED
+  // records then follow in queue order while context 1's job completes.
+  task automatic test_sched_ring_full();
+    sbk_job    aborted;
+    sbk_job    job;
+    bit [31:0] value;
+
+    if (!offload) $fatal(1, "sched_ring_full runs in the offload build");
+    load_l5();
+    env.rings.setup(0, env.rings.base[0], 0);
+    aborted = sched_job("full_aborted", 0, l5_dual_cfg(4, LOG2_W_MIN, 4, -1000.0));
+    aborted.end_status = STATUS_ABORTED;
+    env.submit_job(aborted);
+    for (int n = 0; n < 3; n++) begin
+      job = sched_job($sformatf("full_flushed_%0d", n), 0, pilot_cfg(1, 1, 0.0));
+      job.end_status = STATUS_FLUSHED;
+      env.submit_job(job);
+    end
+    job = sched_job("full_other", 1, l5_dual_cfg(4, LOG2_W_MIN, 2, 250.0));
+    env.submit_job(job);
+
+    sched_wait_commit(0, aborted.number);
+    env.apb.write_ok(sched_block(0) + CTX_ABORT, 32'h1);
+    sched_cycles(20000);
+    env.apb.read_ok(sched_block(0) + CTX_QUEUE, value);
+    if (value[2:0] != 3'd3)
+      `SBK_ERROR(("sched_ring_full: QUEUE shows %0d entries with the ring full, expected 3", value[2:0]));
+    env.wait_records(5);
+    checks++;
+  endtask
