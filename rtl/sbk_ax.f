@@ -66,6 +66,7 @@ rtl/peak/sbk_peak_threshold.sv
 rtl/sched/sbk_sched.sv
 rtl/sched/sbk_sched_check.sv
 rtl/sched/sbk_sched_job.sv
+rtl/sched/sbk_sched_step.sv
 rtl/regs/sbk_regs.sv
 rtl/regs/sbk_regs_ring_ax.sv
 rtl/top/sbk_top_ax.sv

@@ -66,85 +66,83 @@ module sbk_sched
   // Per-context job engines
   // ===========================================================================
 
-  logic         [CTX-1:0]             job_begin;
-  logic         [CTX-1:0]             job_start_done;
-  logic         [CTX-1:0]             job_ready;
-  sbk_desc_t    [CTX-1:0]             job_desc;
-  logic         [CTX-1:0][ JOB_W-1:0] job_number;
-  logic         [CTX-1:0]             job_issue_noise;
-  logic         [CTX-1:0][ BIN_W-1:0] job_issue_bin;
-  logic         [CTX-1:0][ NCO_W-1:0] job_issue_carrier;
-  logic         [CTX-1:0][RATE_W-1:0] job_issue_rate;
-  logic         [CTX-1:0]             job_issue_safe;
-  logic         [CTX-1:0]             job_issue_last;
-  logic         [CTX-1:0]             job_issue;
-  logic         [CTX-1:0]             job_offer_pending;
-  logic         [CTX-1:0]             job_offer_taken;
-  logic         [CTX-1:0]             job_preempt;
-  logic         [CTX-1:0]             job_outcome;
-  logic         [CTX-1:0]             job_error;
-  logic         [CTX-1:0]             job_abort;
-  logic         [CTX-1:0]             job_kill_req;
-  logic         [CTX-1:0]             job_kill_whole;
-  logic         [CTX-1:0][ BIN_W-1:0] job_kill_bin;
-  logic         [CTX-1:0]             job_kill_grant;
-  logic         [CTX-1:0]             job_end_req;
-  sbk_status_e  [CTX-1:0]             job_end_status;
-  logic         [CTX-1:0][ BIN_W-1:0] job_end_fail_bin;
-  logic         [CTX-1:0]             job_end_grant;
-  logic         [CTX-1:0]             job_idle;
-  logic         [CTX-1:0]             job_starting;
-  logic         [CTX-1:0]             job_steady;
+  logic        [  CTX-1:0]             job_begin;
+  logic        [  CTX-1:0]             job_start_done;
+  logic        [  CTX-1:0]             job_ready;
+  sbk_desc_t   [  CTX-1:0]             job_desc;
+  logic        [  CTX-1:0][ JOB_W-1:0] job_number;
+  logic        [  CTX-1:0]             job_issue_noise;
+  logic        [  CTX-1:0][ BIN_W-1:0] job_issue_bin;
+  logic        [  CTX-1:0][ NCO_W-1:0] job_issue_carrier;
+  logic        [  CTX-1:0][RATE_W-1:0] job_issue_rate;
+  logic        [  CTX-1:0]             job_issue_safe;
+  logic        [  CTX-1:0]             job_issue_last;
+  logic        [  CTX-1:0]             job_issue;
+  logic        [  CTX-1:0]             job_offer_pending;
+  logic        [  CTX-1:0]             job_offer_taken;
+  logic        [  CTX-1:0]             job_preempt;
+  logic        [  CTX-1:0]             job_outcome;
+  logic        [  CTX-1:0]             job_error;
+  logic        [  CTX-1:0]             job_abort;
+  logic        [  CTX-1:0]             job_kill_req;
+  logic        [  CTX-1:0]             job_kill_whole;
+  logic        [  CTX-1:0][ BIN_W-1:0] job_kill_bin;
+  logic        [  CTX-1:0]             job_kill_grant;
+  logic        [  CTX-1:0]             job_end_req;
+  sbk_status_e [  CTX-1:0]             job_end_status;
+  logic        [  CTX-1:0][ BIN_W-1:0] job_end_fail_bin;
+  logic        [  CTX-1:0]             job_end_grant;
+  logic        [  CTX-1:0]             job_idle;
+  logic        [  CTX-1:0]             job_steady;
 
-  sbk_desc_t                          ram_desc;
-  logic         [JOB_W-1:0]           begin_job;
-  logic                               tick;
-  logic                               accept;
+  sbk_desc_t                           ram_desc;
+  logic        [JOB_W-1:0]             begin_job;
+  logic                                tick;
+  logic                                accept;
 
   for (genvar c = 0; c < CTX; c++) begin : g_job
     sbk_sched_job u_job (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .begin_valid   (job_begin[c]),
-        .begin_job     (begin_job),
-        .begin_desc    (ram_desc),
-        .start_done    (job_start_done[c]),
-        .ready         (job_ready[c]),
-        .desc          (job_desc[c]),
-        .job           (job_number[c]),
-        .issue_noise   (job_issue_noise[c]),
-        .issue_bin     (job_issue_bin[c]),
-        .issue_carrier (job_issue_carrier[c]),
-        .issue_rate    (job_issue_rate[c]),
-        .issue_safe    (job_issue_safe[c]),
-        .issue_last    (job_issue_last[c]),
-        .issue         (job_issue[c]),
-        .offer_pending (job_offer_pending[c]),
-        .offer_taken   (job_offer_taken[c]),
-        .preempt       (job_preempt[c]),
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .begin_valid    (job_begin[c]),
+        .begin_job      (begin_job),
+        .begin_desc     (ram_desc),
+        .start_done     (job_start_done[c]),
+        .ready          (job_ready[c]),
+        .desc           (job_desc[c]),
+        .job            (job_number[c]),
+        .issue_noise    (job_issue_noise[c]),
+        .issue_bin      (job_issue_bin[c]),
+        .issue_carrier  (job_issue_carrier[c]),
+        .issue_rate     (job_issue_rate[c]),
+        .issue_safe     (job_issue_safe[c]),
+        .issue_last     (job_issue_last[c]),
+        .issue          (job_issue[c]),
+        .offer_pending  (job_offer_pending[c]),
+        .offer_taken    (job_offer_taken[c]),
+        .preempt        (job_preempt[c]),
         .preempt_bin    (slots.cmd.tag.bin),
         .preempt_carrier(slots.cmd.carrier),
         .preempt_rate   (slots.cmd.rate),
         .preempt_safe   (slots.cmd.safe),
-        .outcome_valid (job_outcome[c]),
-        .outcome_tag   (jobs.bin_tag),
-        .outcome_commit(jobs.bin_commit),
-        .error_valid   (job_error[c]),
-        .error_tag     (error.tag),
-        .abort         (job_abort[c]),
-        .tick          (tick),
-        .timeout       (contexts.cfg[c].timeout),
-        .kill_req      (job_kill_req[c]),
-        .kill_whole    (job_kill_whole[c]),
-        .kill_bin      (job_kill_bin[c]),
-        .kill_grant    (job_kill_grant[c]),
-        .end_req       (job_end_req[c]),
-        .end_status    (job_end_status[c]),
-        .end_fail_bin  (job_end_fail_bin[c]),
-        .end_grant     (job_end_grant[c]),
-        .idle          (job_idle[c]),
-        .starting      (job_starting[c]),
-        .steady        (job_steady[c])
+        .outcome_valid  (job_outcome[c]),
+        .outcome_tag    (jobs.bin_tag),
+        .outcome_commit (jobs.bin_commit),
+        .error_valid    (job_error[c]),
+        .error_tag      (error.tag),
+        .abort          (job_abort[c]),
+        .tick           (tick),
+        .timeout        (contexts.cfg[c].timeout),
+        .kill_req       (job_kill_req[c]),
+        .kill_whole     (job_kill_whole[c]),
+        .kill_bin       (job_kill_bin[c]),
+        .kill_grant     (job_kill_grant[c]),
+        .end_req        (job_end_req[c]),
+        .end_status     (job_end_status[c]),
+        .end_fail_bin   (job_end_fail_bin[c]),
+        .end_grant      (job_end_grant[c]),
+        .idle           (job_idle[c]),
+        .steady         (job_steady[c])
     );
 
     assign job_offer_pending[c] = slots.valid && slots.cmd.tag.ctx == CTX_W'(c);
@@ -157,31 +155,31 @@ module sbk_sched
   // Submission
   // ===========================================================================
 
-  check_state_e                                check_state;
-  logic                                        check_start;
-  logic                                        check_finish;
-  sbk_submit_e                                 check_status;
-  sbk_desc_t                                   check_desc;
-  logic         [    CTX_W-1:0]                check_ctx;
-  logic         [CODE_SETS-1:0]                check_sets;
-  logic         [          1:0]                check_slots;
-  logic                                        queue_full;
-  sbk_submit_e                                 answer;
+  check_state_e                                                 check_state;
+  logic                                                         check_start;
+  logic                                                         check_finish;
+  sbk_submit_e                                                  check_status;
+  sbk_desc_t                                                    check_desc;
+  logic         [    CTX_W-1:0]                                 check_ctx;
+  logic         [CODE_SETS-1:0]                                 check_sets;
+  logic         [          1:0]                                 check_slots;
+  logic                                                         queue_full;
+  sbk_submit_e                                                  answer;
 
-  logic         [      CTX-1:0][  COUNT_W-1:0] queue_count;
-  logic         [      CTX-1:0][  ENTRY_W-1:0] queue_head;
-  logic         [      CTX-1:0][  ENTRY_W-1:0] queue_tail;
-  logic         [      CTX-1:0][  ENTRY_W-1:0] queue_next;
-  logic         [      CTX-1:0][  COUNT_W-1:0] queue_waiting;
-  logic         [      CTX-1:0][  COUNT_W-1:0] flush_count;
-  logic         [      CTX-1:0][    JOB_W-1:0] job_next;
-  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][JOB_W-1:0] entry_job;
+  logic         [      CTX-1:0][    COUNT_W-1:0]                queue_count;
+  logic         [      CTX-1:0][    ENTRY_W-1:0]                queue_head;
+  logic         [      CTX-1:0][    ENTRY_W-1:0]                queue_tail;
+  logic         [      CTX-1:0][    ENTRY_W-1:0]                queue_next;
+  logic         [      CTX-1:0][    COUNT_W-1:0]                queue_waiting;
+  logic         [      CTX-1:0][    COUNT_W-1:0]                flush_count;
+  logic         [      CTX-1:0][      JOB_W-1:0]                job_next;
+  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][    JOB_W-1:0] entry_job;
   logic         [      CTX-1:0][QUEUE_DEPTH-1:0][CODE_SETS-1:0] entry_sets;
-  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][1:0] entry_slots;
-  logic         [      CTX-1:0][QUEUE_DEPTH-1:0] entry_used;
+  logic         [      CTX-1:0][QUEUE_DEPTH-1:0][          1:0] entry_slots;
+  logic         [      CTX-1:0][QUEUE_DEPTH-1:0]                entry_used;
 
-  logic                                        allocate;
-  logic         [    ENTRY_W-1:0]              allocate_entry;
+  logic                                                         allocate;
+  logic         [  ENTRY_W-1:0]                                 allocate_entry;
 
   assign check_start = check_state == CHECK_IDLE && submit.valid;
 
@@ -232,10 +230,15 @@ module sbk_sched
     end
   end
 
-  assign queue_full     = queue_count[check_ctx] == COUNT_W'(QUEUE_DEPTH);
-  assign answer         = queue_full ? SUBMIT_QUEUE_FULL : check_status;
-  assign allocate       = check_finish && answer == SUBMIT_ACCEPTED;
-  assign allocate_entry = queue_tail[check_ctx];
+  // The context's count and tail are sampled a cycle ahead while the check
+  // runs. Only this unit allocates, so the count can only have fallen since.
+  always_ff @(posedge clk) begin
+    queue_full     <= queue_count[check_ctx] == COUNT_W'(QUEUE_DEPTH);
+    allocate_entry <= queue_tail[check_ctx];
+  end
+
+  assign answer   = queue_full ? SUBMIT_QUEUE_FULL : check_status;
+  assign allocate = check_finish && answer == SUBMIT_ACCEPTED;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,16 +258,16 @@ module sbk_sched
   // Job begin
   // ===========================================================================
 
-  begin_state_e               begin_state;
-  logic         [CTX_W-1:0]   begin_ctx;
-  logic         [  CTX-1:0]   begin_candidate;
-  logic                       begin_pick_valid;
-  logic         [CTX_W-1:0]   begin_pick;
-  logic         [  CTX-1:0]   flush_req;
-  logic         [  CTX-1:0]   flush_grant;
-  logic                       abort_fire;
-  logic                       ram_read;
-  logic         [ADDR_W-1:0]  ram_read_addr;
+  begin_state_e              begin_state;
+  logic         [ CTX_W-1:0] begin_ctx;
+  logic         [   CTX-1:0] begin_candidate;
+  logic                      begin_pick_valid;
+  logic         [ CTX_W-1:0] begin_pick;
+  logic         [   CTX-1:0] flush_req;
+  logic         [   CTX-1:0] flush_grant;
+  logic                      abort_fire;
+  logic                      ram_read;
+  logic         [ADDR_W-1:0] ram_read_addr;
 
   // A context begins its next job once the last one has ended. Priority
   // contexts begin first.
@@ -368,11 +371,11 @@ module sbk_sched
         end
 
         if (entry_allocate[c]) begin
-          entry_used[c][allocate_entry]  <= 1'b1;
-          entry_job[c][allocate_entry]   <= job_next[c];
-          entry_sets[c][allocate_entry]  <= check_sets;
+          entry_used[c][allocate_entry] <= 1'b1;
+          entry_job[c][allocate_entry] <= job_next[c];
+          entry_sets[c][allocate_entry] <= check_sets;
           entry_slots[c][allocate_entry] <= check_slots;
-          job_next[c]   <= job_next[c] + JOB_W'(1);
+          job_next[c] <= job_next[c] + JOB_W'(1);
           queue_tail[c] <= queue_tail[c] + ENTRY_W'(1);
         end
 
@@ -497,12 +500,12 @@ module sbk_sched
   // bin's forward frames are issued, and any other slot only when it is
   // empty. A command is offered only when it can be taken that way, so the
   // choice is made at the slot boundary.
-  assign pick_desc    = job_desc[pick];
+  assign pick_desc = job_desc[pick];
   assign continuation = !job_issue_noise[pick] && last_valid && last_tag.ctx == pick &&
                         last_tag.job == job_number[pick];
-  assign offer_open   = continuation ? !slots.waiting : !slots.busy && !slots.waiting;
-  assign load         = !slots.valid && pick_valid && offer_open;
-  assign accept       = slots.valid && slots.ready;
+  assign offer_open = continuation ? !slots.waiting : !slots.busy && !slots.waiting;
+  assign load = !slots.valid && pick_valid && offer_open;
+  assign accept = slots.valid && slots.ready;
 
   always_comb begin
     command           = '0;
@@ -588,19 +591,28 @@ module sbk_sched
 
   localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(2 * ((1 << WEIGHT_W) - 1));
 
-  logic [CTX-1:0][CREDIT_W:0] credit_sum;
-  logic [CTX-1:0][CREDIT_W:0] credit_cap;
-  logic [CTX-1:0][CREDIT_W-1:0] quantum;
-  logic [CTX-1:0]             has_work;
+  logic [CTX-1:0][  CREDIT_W:0] credit_sum;
+  logic [CTX-1:0][  CREDIT_W:0] credit_cap;
+  logic [CTX-1:0][CREDIT_W-1:0] turn_spent;
+  logic [CTX-1:0][CREDIT_W-1:0] kept_spent;
+  logic [CTX-1:0]               has_work;
 
   // A new turn adds the weight to the credits kept from a skipped turn, up
-  // to twice the weight.
+  // to twice the weight. Both outcomes of a slot are formed a cycle ahead,
+  // which holds because two slot decisions are never in adjacent cycles.
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
       has_work[c]   = !job_idle[c] || queue_waiting[c] != '0;
       credit_sum[c] = {1'b0, credits[c]} + (CREDIT_W + 1)'(weight[c]);
       credit_cap[c] = (CREDIT_W + 1)'({weight[c], 1'b0});
-      quantum[c]    = credit_sum[c] > credit_cap[c] ? CREDIT_W'(credit_cap[c]) : CREDIT_W'(credit_sum[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX; c++) begin
+      turn_spent[c] <= (credit_sum[c] > credit_cap[c] ? CREDIT_W'(credit_cap[c])
+                                                      : CREDIT_W'(credit_sum[c])) - CREDIT_W'(1);
+      kept_spent[c] <= credits[c] - CREDIT_W'(1);
     end
   end
 
@@ -618,7 +630,7 @@ module sbk_sched
         if (!has_work[c]) begin
           credits[c] <= '0;
         end else if (load && pick == CTX_W'(c) && !priority_valid) begin
-          credits[c] <= (keep_turn ? credits[c] : quantum[c]) - CREDIT_W'(1);
+          credits[c] <= keep_turn ? kept_spent[c] : turn_spent[c];
         end else if (job_preempt[c] && credits[c] != CREDIT_MAX) begin
           credits[c] <= credits[c] + CREDIT_W'(1);
         end
@@ -703,9 +715,9 @@ module sbk_sched
       record_pending    <= '0;
     end else begin
       if (end_load) begin
-        jobs.end_valid     <= 1'b1;
-        jobs.end_tag       <= '0;
-        jobs.end_tag.ctx   <= end_pick;
+        jobs.end_valid   <= 1'b1;
+        jobs.end_tag     <= '0;
+        jobs.end_tag.ctx <= end_pick;
         if (job_end_req[end_pick]) begin
           jobs.end_tag.job  <= job_number[end_pick];
           jobs.end_status   <= job_end_status[end_pick];
@@ -752,9 +764,6 @@ module sbk_sched
   // ===========================================================================
 
   assign contexts.slot_valid = accept;
-  assign contexts.slot_ctx   = slots.cmd.tag.ctx;
-
-  logic unused_cfg;
-  assign unused_cfg = ^{job_starting, contexts.cfg};
+  assign contexts.slot_ctx = slots.cmd.tag.ctx;
 
 endmodule

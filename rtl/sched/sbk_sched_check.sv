@@ -25,7 +25,7 @@ module sbk_sched_check
     output logic            [          1:0]                named_slots
 );
 
-  localparam int STEPS = 11;
+  localparam int STEPS = 12;
   localparam int SHIFT = RATE_FRAC_W - LOG2_NP;
   localparam int HALF_W = RATE_W / 2;
   localparam int BINS_PROD_W = BIN_W + HALF_W;
@@ -94,19 +94,19 @@ module sbk_sched_check
   // Captured descriptor and code lengths
   // ===========================================================================
 
-  logic [    CTX_W-1:0] check_ctx;
-  logic [CODE_SETS-1:0] part_sets;
-  logic [          1:0] part_slots;
+  logic [          CTX_W-1:0] check_ctx;
+  logic [      CODE_SETS-1:0] part_sets;
+  logic [                1:0] part_slots;
   logic [AXI_ADDR_W-1:PAGE_W] part_first;
   logic [AXI_ADDR_W-1:PAGE_W] part_last;
-  logic [SEC_LEN_W-1:0] data_length;
-  logic [SEC_LEN_W-1:0] pilot_length;
-  logic [SEC_LEN_W-1:0] noise_length;
+  logic [      SEC_LEN_W-1:0] data_length;
+  logic [      SEC_LEN_W-1:0] pilot_length;
+  logic [      SEC_LEN_W-1:0] noise_length;
 
   always_ff @(posedge clk) begin
     if (start) begin
-      desc      <= decoded;
-      check_ctx <= ctx;
+      desc       <= decoded;
+      check_ctx  <= ctx;
       part_sets  <= cfg[ctx].code_sets;
       part_slots <= cfg[ctx].slots;
       part_first <= cfg[ctx].window_first;
@@ -130,6 +130,8 @@ module sbk_sched_check
   logic [BINS_PROD_W-1:0] bins_low;
   logic [     HALF_W-1:0] bins_high;
   logic [     RATE_W-1:0] rate_step;
+  logic [       HALF_W:0] rate_last_low;
+  logic [     HALF_W-1:0] rate_last_high;
   logic [     RATE_W-1:0] rate_last;
   logic [     RATE_W-1:0] rate_max;
   logic                   rate_ok;
@@ -147,8 +149,14 @@ module sbk_sched_check
     if (step[1]) begin
       rate_step <= {bins_high + HALF_W'(bins_low[BINS_PROD_W-1:HALF_W]), bins_low[HALF_W-1:0]};
     end
-    if (step[2]) rate_last <= desc.r0 + rate_step;
+    if (step[2]) begin
+      rate_last_low  <= {1'b0, desc.r0[HALF_W-1:0]} + {1'b0, rate_step[HALF_W-1:0]};
+      rate_last_high <= desc.r0[RATE_W-1:HALF_W] + rate_step[RATE_W-1:HALF_W];
+    end
     if (step[3]) begin
+      rate_last <= {rate_last_high + HALF_W'(rate_last_low[HALF_W]), rate_last_low[HALF_W-1:0]};
+    end
+    if (step[4]) begin
       rate_max <= (rate_last > desc.r0) ? rate_last : desc.r0;
       rate_ok <= desc.r0[RATE_W-1:RATE_FRAC_W] == 2'b01 && rate_last[RATE_W-1:RATE_FRAC_W] == 2'b01;
     end
@@ -169,28 +177,28 @@ module sbk_sched_check
   logic [      SPAN_W-1:0] span;
   logic [      NEED_W-1:0] need;
 
-  // The full-code-space mode reads B blocks in place of K
-  assign blocks_plus = {1'b0, (desc.mode == MODE_FULL) ? desc.blocks : desc.k} + SCALE_W'(1);
-
   always_ff @(posedge clk) begin
-    if (step[4]) begin
+    // The full-code-space mode reads B blocks in place of K
+    if (step[0])
+      blocks_plus <= {1'b0, (desc.mode == MODE_FULL) ? desc.blocks : desc.k} + SCALE_W'(1);
+    if (step[5]) begin
       scale_low  <= blocks_plus * rate_max[HALF_W-1:0];
       scale_high <= blocks_plus * rate_max[RATE_W-1:HALF_W];
     end
-    if (step[5]) begin
+    if (step[6]) begin
       scaled <= {
         (SPAN_W - HALF_W)'(scale_high) + (SPAN_W - HALF_W)'(scale_low[SCALE_PROD_W-1:HALF_W]),
         scale_low[HALF_W-1:0]
       };
     end
-    if (step[6]) begin
+    if (step[7]) begin
       scaled_high <= scaled >> SHIFT;
       borrow      <= rate_max[RATE_FRAC_W-1:0] > {scaled[SHIFT-1:0], LOG2_NP'(0)};
     end
-    if (step[7]) begin
+    if (step[8]) begin
       span <= scaled_high - SPAN_W'(rate_max[RATE_W-1:RATE_FRAC_W]) - SPAN_W'(borrow);
     end
-    if (step[8]) need <= span + NEED_W'(start_plus);
+    if (step[9]) need <= span + NEED_W'(start_plus);
   end
 
   // ===========================================================================
@@ -223,8 +231,10 @@ module sbk_sched_check
   // Named code sets and slots
   // ===========================================================================
 
-  logic name_data;
-  logic name_pilot;
+  logic                 name_data;
+  logic                 name_pilot;
+  logic [CODE_SETS-1:0] sets_next;
+  logic [          1:0] slots_next;
 
   always_comb begin
     case (desc.mode)
@@ -250,19 +260,26 @@ module sbk_sched_check
       end
     endcase
 
-    named_sets = '0;
-    named_sets[desc.noise_set] = 1'b1;
-    if (name_data) named_sets[desc.data_set] = 1'b1;
-    if (name_pilot) named_sets[desc.pilot_set] = 1'b1;
+    sets_next = '0;
+    sets_next[desc.noise_set] = 1'b1;
+    if (name_data) sets_next[desc.data_set] = 1'b1;
+    if (name_pilot) sets_next[desc.pilot_set] = 1'b1;
 
-    named_slots = '0;
+    slots_next = '0;
     if (RECEIVER) begin
       case (desc.source)
-        SOURCE_SLOT0:  named_slots = 2'b01;
-        SOURCE_SLOT1:  named_slots = 2'b10;
-        SOURCE_JOINED: named_slots = 2'b11;
-        default:       named_slots = 2'b00;
+        SOURCE_SLOT0:  slots_next = 2'b01;
+        SOURCE_SLOT1:  slots_next = 2'b10;
+        SOURCE_JOINED: slots_next = 2'b11;
+        default:       slots_next = 2'b00;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step[0]) begin
+      named_sets  <= sets_next;
+      named_slots <= slots_next;
     end
   end
 
@@ -271,25 +288,25 @@ module sbk_sched_check
   // ===========================================================================
 
   // The snapshot's last byte, base + length - 1, is formed in two halves
-  logic [     LOW_W-1:0] length_less;
-  logic [       LOW_W:0] last_low;
-  logic [    HIGH_W-1:0] last_high;
-  logic                  last_carry;
-  logic                  window_first_ok;
-  logic                  window_last_ok;
-  logic                  sets_inside;
-  logic                  slots_inside;
-  logic                  partition_ok;
+  logic [ LOW_W-1:0] length_less;
+  logic [   LOW_W:0] last_low;
+  logic [HIGH_W-1:0] last_high;
+  logic              last_carry;
+  logic              window_first_ok;
+  logic              window_last_ok;
+  logic              sets_inside;
+  logic              slots_inside;
+  logic              partition_ok;
 
   always_ff @(posedge clk) begin
     if (step[0]) length_less <= desc.length - LOW_W'(1);
     if (step[1]) last_low <= {1'b0, desc.base[LOW_W-1:0]} + {1'b0, length_less};
-    if (step[2]) {last_carry, last_high} <= {1'b0, desc.base[AXI_ADDR_W-1:LOW_W]} +
+    if (step[2])
+      {last_carry, last_high} <= {1'b0, desc.base[AXI_ADDR_W-1:LOW_W]} +
                                             (HIGH_W + 1)'(last_low[LOW_W]);
     if (step[3]) begin
       window_first_ok <= desc.base[AXI_ADDR_W-1:PAGE_W] >= part_first;
-      window_last_ok  <= !last_carry &&
-                         {last_high, last_low[LOW_W-1:PAGE_W]} <= part_last;
+      window_last_ok  <= !last_carry && {last_high, last_low[LOW_W-1:PAGE_W]} <= part_last;
       sets_inside     <= (named_sets & ~part_sets) == '0;
       slots_inside    <= (named_slots & ~part_slots) == '0;
     end
@@ -334,7 +351,7 @@ module sbk_sched_check
                 (desc.log2_w >= 4'(LOG2_W_MIN) && desc.log2_w <= 4'(LOG2_W_MAX));
 
     codes_ok = length_ok(noise_length) && (!name_data || length_ok(data_length)) &&
-               (!name_pilot || length_ok(pilot_length));
+        (!name_pilot || length_ok(pilot_length));
 
     if (RECEIVER) begin
       case (desc.source)
@@ -364,7 +381,7 @@ module sbk_sched_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) status <= SUBMIT_ACCEPTED;
-    else if (step[9]) status <= verdict;
+    else if (step[10]) status <= verdict;
   end
 
 endmodule

@@ -38,11 +38,11 @@ module sbk_sched_job
     input logic              preempt_safe,
 
     // outcomes and read errors of the context
-    input logic           outcome_valid,
-    input sbk_tag_t       outcome_tag,
-    input logic           outcome_commit,
-    input logic           error_valid,
-    input sbk_tag_t       error_tag,
+    input logic     outcome_valid,
+    input sbk_tag_t outcome_tag,
+    input logic     outcome_commit,
+    input logic     error_valid,
+    input sbk_tag_t error_tag,
 
     // abort and timeout
     input logic                 abort,
@@ -62,7 +62,6 @@ module sbk_sched_job
     input  logic                    end_grant,
 
     output logic idle,
-    output logic starting,
     output logic steady
 );
 
@@ -80,50 +79,50 @@ module sbk_sched_job
     JOB_END
   } job_state_e;
 
-  job_state_e              state;
+  job_state_e               state;
 
-  logic       [ BIN_W-1:0] last_bin;
-  logic       [ NCO_W-1:0] carrier_next;
-  logic       [RATE_W-1:0] rate_next;
-  logic                    settled;
+  logic       [  BIN_W-1:0] last_bin;
+  logic       [  NCO_W-1:0] carrier_next;
+  logic       [ RATE_W-1:0] rate_next;
+  logic       [        1:0] settle;
 
-  logic                    noise_committed;
-  logic                    all_committed;
-  logic       [ BIN_W-1:0] commit_bin;
-  logic       [ NCO_W-1:0] commit_carrier;
-  logic       [RATE_W-1:0] commit_rate;
-  logic       [ NCO_W-1:0] commit_carrier_next;
-  logic       [RATE_W-1:0] commit_rate_next;
+  logic                     noise_committed;
+  logic                     all_committed;
+  logic       [  BIN_W-1:0] commit_bin;
+  logic       [  NCO_W-1:0] commit_carrier;
+  logic       [ RATE_W-1:0] commit_rate;
+  logic       [  NCO_W-1:0] commit_carrier_next;
+  logic       [ RATE_W-1:0] commit_rate_next;
 
-  logic                    fail_pending;
-  logic                    retry_open;
-  logic                    deferred_valid;
-  logic       [ BIN_W-1:0] deferred_bin;
-  logic                    draining;
-  logic                    lift_pending;
-  logic                    cover_whole;
-  logic       [ BIN_W-1:0] cover_bin;
+  logic                     fail_pending;
+  logic                     retry_open;
+  logic                     deferred_valid;
+  logic       [  BIN_W-1:0] deferred_bin;
+  logic                     draining;
+  logic                     lift_pending;
+  logic                     cover_whole;
+  logic       [  BIN_W-1:0] cover_bin;
 
-  logic                    timer_running;
+  logic                     timer_running;
   logic       [TIMER_W-1:0] timer;
-  logic                    expired;
+  logic                     expired;
 
   // ===========================================================================
   // Outcome and error matching
   // ===========================================================================
 
-  logic                    running;
-  logic                    outcome_hit;
-  logic                    error_live;
-  logic                    error_defer;
-  logic                    deferred_fire;
-  logic                    error_hit;
-  logic                    error_noise;
-  logic       [ BIN_W-1:0] error_bin;
-  logic       [ BIN_W-1:0] bin_limit;
-  logic                    beyond;
-  logic       [ BIN_W-1:0] retry_kill_bin;
-  logic                    stop;
+  logic                     running;
+  logic                     outcome_hit;
+  logic                     error_live;
+  logic                     error_defer;
+  logic                     deferred_fire;
+  logic                     error_hit;
+  logic                     error_noise;
+  logic       [  BIN_W-1:0] error_bin;
+  logic       [  BIN_W-1:0] bin_limit;
+  logic                     beyond;
+  logic       [  BIN_W-1:0] retry_kill_bin;
+  logic                     stop;
 
   assign running = state == JOB_RUN;
 
@@ -171,10 +170,9 @@ module sbk_sched_job
   end
 
   assign issue_last = !issue_noise && issue_bin == last_bin;
-  assign ready = running && settled && !kill_req && !draining &&
+  assign ready = running && settle[1] && !kill_req && !draining &&
                  (issue_noise || issue_bin < bin_limit);
   assign idle = state == JOB_IDLE;
-  assign starting = state == JOB_START;
   assign steady = running && !kill_req && !draining;
   assign end_req = state == JOB_END;
 
@@ -182,14 +180,44 @@ module sbk_sched_job
   // Bin word steps
   // ===========================================================================
 
-  // Next carrier and rate words are formed a cycle ahead, so the issue and
-  // commit updates are plain loads.
-  always_ff @(posedge clk) begin
-    carrier_next        <= issue_carrier + desc.df;
-    rate_next           <= issue_rate + desc.dr;
-    commit_carrier_next <= commit_carrier + desc.df;
-    commit_rate_next    <= commit_rate + desc.dr;
-  end
+  // Next carrier and rate words are formed two cycles ahead, so the issue
+  // and commit updates are plain loads. An issue waits until its word has
+  // settled, and commits of one job are always further apart.
+  sbk_sched_step #(
+      .WIDTH(NCO_W)
+  ) u_carrier_next (
+      .clk  (clk),
+      .value(issue_carrier),
+      .step (desc.df),
+      .next (carrier_next)
+  );
+
+  sbk_sched_step #(
+      .WIDTH(RATE_W)
+  ) u_rate_next (
+      .clk  (clk),
+      .value(issue_rate),
+      .step (desc.dr),
+      .next (rate_next)
+  );
+
+  sbk_sched_step #(
+      .WIDTH(NCO_W)
+  ) u_commit_carrier_next (
+      .clk  (clk),
+      .value(commit_carrier),
+      .step (desc.df),
+      .next (commit_carrier_next)
+  );
+
+  sbk_sched_step #(
+      .WIDTH(RATE_W)
+  ) u_commit_rate_next (
+      .clk  (clk),
+      .value(commit_rate),
+      .step (desc.dr),
+      .next (commit_rate_next)
+  );
 
   // ===========================================================================
   // Timeout
@@ -221,7 +249,7 @@ module sbk_sched_job
       issue_carrier   <= '0;
       issue_rate      <= '0;
       issue_safe      <= 1'b0;
-      settled         <= 1'b0;
+      settle          <= '0;
       noise_committed <= 1'b0;
       all_committed   <= 1'b0;
       commit_bin      <= '0;
@@ -242,7 +270,7 @@ module sbk_sched_job
       end_fail_bin    <= '0;
       timer_running   <= 1'b0;
     end else begin
-      settled <= 1'b1;
+      settle <= {settle[0], 1'b1};
       if (kill_grant) kill_req <= 1'b0;
 
       case (state)
@@ -257,7 +285,7 @@ module sbk_sched_job
             issue_carrier   <= begin_desc.f0;
             issue_rate      <= begin_desc.r0;
             issue_safe      <= 1'b0;
-            settled         <= 1'b0;
+            settle          <= '0;
             noise_committed <= 1'b0;
             all_committed   <= 1'b0;
             commit_bin      <= '0;
@@ -282,7 +310,7 @@ module sbk_sched_job
         JOB_RUN: begin
           // slot issue
           if (issue) begin
-            settled       <= 1'b0;
+            settle        <= '0;
             issue_safe    <= 1'b0;
             timer_running <= 1'b1;
             if (issue_noise) begin
@@ -298,7 +326,7 @@ module sbk_sched_job
           // unit's filter is lifted at once because none of its results
           // exist yet.
           if (preempt) begin
-            settled       <= 1'b0;
+            settle        <= '0;
             issue_bin     <= preempt_bin;
             issue_carrier <= preempt_carrier;
             issue_rate    <= preempt_rate;
@@ -341,7 +369,7 @@ module sbk_sched_job
               end
             end else begin
               // Run the discarded slot again with the safe schedule
-              settled        <= 1'b0;
+              settle         <= '0;
               deferred_valid <= 1'b0;
               retry_open     <= 1'b1;
               issue_safe     <= 1'b1;
