@@ -196,11 +196,17 @@ the suite yet.
    independent reference, back-to-back results,      peak_layout_s3,
    kills, and a job ending right after its noise     peak_early_end_s4
    pass
-   Abort while the combiner buffer fills             not yet covered, abort is
-                                                     not built
-   Use case 3: 4:2:1:1 shares and re-acquisition     not yet covered, deficit
-                                                     scheduling is not built
-   Use case 3: isolation under abort, timeout, error not yet covered
+   Abort while the combiner buffer fills, queued     top_ax_sched_abort,
+   jobs flushed, another context's job completes     top_ax_sched_ring_full
+   Use case 3: 4:2:1:1 shares in every 64-slot       top_ax_sched_shares
+   window
+   Use case 3: priority job started within one slot  top_ax_sched_priority
+   during a speculative bin
+   Use case 3: isolation under abort, timeout, read  top_ax_sched_abort,
+   error and retries                                 top_ax_sched_timeout,
+                                                     top_ax_sched_mix,
+                                                     top_rx_sched_isolation
+   Partitions and the new modes' submission limits   top_ax_sched_partition
    Result-ring write error latched per context,      not yet covered, rings are
    entry freed and context held                      not built
    ================================================= ==========================

@@ -70,7 +70,10 @@ The following work in this release and are checked by the tests named in
   commit or discard of each bin, one retry of an overflowed bin with the
   safe schedule, and bins committed in index order.
 - Four descriptor queues of four jobs with submission checks refused by
-  PSLVERR, served one job at a time with contexts taken in turn.
+  PSLVERR, including per-context partitions of code sets, snapshot slots
+  and the AXI window. Slots of the four contexts' jobs alternate by strict
+  priority and deficit round robin, a priority job preempts a speculative
+  bin, and abort, flush and timeout end one context's job only.
 - APB registers for code loading, capture, submission, the most recent
   record of each context and its interrupt.
 
@@ -127,8 +130,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Item | Reason |
 |------|--------|
 | Test `top_ax_e5a_pilot` fails | At seed 24 noise in one of eight blocks lets another pilot alignment win at the injected phase and bin. The record matches the model |
-| Exhaustive, data and full-code-space combiner modes | Not built yet, so descriptors with these modes are refused |
-| Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
+| Exhaustive, data and full-code-space combiner modes | Not built yet in the combiner. The scheduler accepts such descriptors within the limits of `doc/interface.rst` |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
 | Timing at 600 MHz | `make synth` meets the clock on the layout estimate in the receiver build (+20 ps) and misses it by 15 ps in the offload build. The netlist slack before buffering and sizing is negative in the FFT, sequencer, wipe, scheduler, peak unit and combiner, down to -152 ps (`doc/implementation.rst`) |
