@@ -35,7 +35,10 @@ module sbk_sched_checker
     input logic          [CTX_W-1:0]             pick,
     input logic          [  CTX-1:0]             eligible,
     input sbk_ctx_cfg_t  [  CTX-1:0]             cfg,
-    input logic          [  CTX-1:0][WEIGHT_W:0] credits
+    input logic          [  CTX-1:0][WEIGHT_W:0] credits,
+    input logic          [  CTX-1:0]             engine_end,
+    input logic          [  CTX-1:0]             engine_kill,
+    input logic          [  CTX-1:0]             engine_offer
 );
 
   logic start_fire;
@@ -269,6 +272,17 @@ module sbk_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) load |-> eligible[pick])
   else $error("sbk_sched: context %0d served while held, full or without a slot", pick);
 
+  // A job engine ends its job only once its kills are granted and no
+  // command of the context waits on the slot interface (also proved on the
+  // engine alone by formal/sched_job.sby).
+  for (genvar c = 0; c < CTX; c++) begin : g_engine
+    assert_end_clean :
+    assert property (
+      @(posedge clk) disable iff (!rst_n) engine_end[c] |-> !engine_kill[c] && !engine_offer[c]
+    )
+    else $error("sbk_sched: context %0d ends a job with a kill or a command pending", c);
+  end
+
   for (genvar c = 0; c < CTX; c++) begin : g_credits
     assert_credits_bounded :
     assert property (
@@ -310,5 +324,8 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .pick         (pick),
     .eligible     (eligible),
     .cfg          (contexts.cfg),
-    .credits      (credits)
+    .credits      (credits),
+    .engine_end   (job_end_req),
+    .engine_kill  (job_kill_req),
+    .engine_offer (job_offer_pending)
 );

@@ -138,7 +138,9 @@ module sbk_sched_check
   logic [   SNAP_IDX_W:0] start_plus;
 
   // Zero bins are refused later, so they take the first bin's rate here
-  assign bins_less = (desc.bin_count == '0) ? '0 : desc.bin_count - BIN_W'(1);
+  always_ff @(posedge clk) begin
+    if (start) bins_less <= (decoded.bin_count == '0) ? '0 : decoded.bin_count - BIN_W'(1);
+  end
 
   always_ff @(posedge clk) begin
     if (step[0]) begin

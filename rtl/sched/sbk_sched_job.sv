@@ -131,14 +131,15 @@ module sbk_sched_job
   assign unused_ctx = ^{outcome_tag.ctx, error_tag.ctx};
 
   always_comb begin
-    outcome_hit = running && outcome_valid && outcome_tag.job == job &&
+    outcome_hit = running && !all_committed && outcome_valid && outcome_tag.job == job &&
+                  !(fail_pending && !outcome_tag.noise && outcome_tag.bin >= end_fail_bin) &&
                   (noise_committed ? (!outcome_tag.noise && outcome_tag.bin == commit_bin)
                                    : outcome_tag.noise);
 
     // An error counts only on issued work that is neither committed nor
     // killed. An outcome in the same cycle wins, because a commit covers
     // the bin and a discard runs the bin and every later one again.
-    error_live = running && error_valid && error_tag.job == job &&
+    error_live = running && !all_committed && error_valid && error_tag.job == job &&
                  !(outcome_hit && (!outcome_commit || error_tag.noise == outcome_tag.noise &&
                                    error_tag.bin == outcome_tag.bin)) &&
                  !(preempt && !error_tag.noise && error_tag.bin >= preempt_bin) &&
@@ -152,7 +153,8 @@ module sbk_sched_job
     // rerun would lift the error's kill as well.
     error_defer = error_live && retry_open && !error_tag.noise &&
                   (!noise_committed || error_tag.bin != commit_bin);
-    deferred_fire = deferred_valid && !retry_open && running && !outcome_hit && !error_live;
+    deferred_fire = deferred_valid && !retry_open && running && !all_committed && !outcome_hit &&
+                    !error_live;
     error_hit = (error_live && !error_defer) || deferred_fire;
     error_noise = error_live && error_tag.noise;
     error_bin = (error_live && !error_defer) ? error_tag.bin : deferred_bin;
@@ -167,6 +169,57 @@ module sbk_sched_job
     retry_kill_bin = noise_committed ? commit_bin + BIN_W'(1) : '0;
 
     stop = running && !all_committed && (abort || expired || error_noise);
+  end
+
+  // Kills wanted this cycle. A command of the context taken while its kills
+  // drain is killed again, and a request not yet granted is merged in.
+  logic             event_kill;
+  logic             event_whole;
+  logic [BIN_W-1:0] event_bin;
+  logic             lift_only;
+  logic             staged_kill;
+  logic             staged_whole;
+  logic [BIN_W-1:0] staged_bin;
+  logic             staged_lift;
+  logic             kill_waiting;
+  logic             merged_whole;
+  logic [BIN_W-1:0] merged_bin;
+
+  always_comb begin
+    event_kill  = 1'b0;
+    event_whole = 1'b0;
+    event_bin   = '1;
+    if (preempt) begin
+      event_kill = 1'b1;
+      event_bin  = preempt_bin;
+    end
+    lift_only = preempt;
+    if (outcome_hit && !outcome_commit && beyond) begin
+      event_kill = 1'b1;
+      lift_only  = 1'b0;
+      if (retry_kill_bin < event_bin) event_bin = retry_kill_bin;
+    end
+    if (error_hit && !error_noise) begin
+      event_kill = 1'b1;
+      lift_only  = 1'b0;
+      if (error_bin < event_bin) event_bin = error_bin;
+    end
+    if (stop) begin
+      event_kill  = 1'b1;
+      event_whole = 1'b1;
+      lift_only   = 1'b0;
+    end
+    if ((running || state == JOB_STOP) && draining && offer_taken) begin
+      event_kill  = 1'b1;
+      event_whole = event_whole || cover_whole;
+      lift_only   = 1'b0;
+      if (cover_bin < event_bin) event_bin = cover_bin;
+    end
+    if (stop) event_bin = '0;
+
+    kill_waiting = kill_req && !kill_grant && kill_bin != LIFT_BIN;
+    merged_whole = staged_whole || (kill_waiting && kill_whole);
+    merged_bin   = (kill_waiting && kill_bin < staged_bin) ? kill_bin : staged_bin;
   end
 
   assign issue_last = !issue_noise && issue_bin == last_bin;
@@ -266,6 +319,10 @@ module sbk_sched_job
       kill_req        <= 1'b0;
       kill_whole      <= 1'b0;
       kill_bin        <= '0;
+      staged_kill     <= 1'b0;
+      staged_whole    <= 1'b0;
+      staged_bin      <= '0;
+      staged_lift     <= 1'b0;
       end_status      <= STATUS_OK;
       end_fail_bin    <= '0;
       timer_running   <= 1'b0;
@@ -331,26 +388,10 @@ module sbk_sched_job
             issue_carrier <= preempt_carrier;
             issue_rate    <= preempt_rate;
             issue_safe    <= preempt_safe;
-            draining      <= 1'b1;
-            lift_pending  <= 1'b1;
-            kill_req      <= 1'b1;
-            kill_whole    <= 1'b0;
-            kill_bin      <= preempt_bin;
-            cover_whole   <= 1'b0;
-            cover_bin     <= preempt_bin;
           end
 
-          // While draining, a command taken after the kill is killed again
-          if (draining && offer_taken && !kill_req) begin
-            kill_req   <= 1'b1;
-            kill_whole <= cover_whole;
-            kill_bin   <= cover_bin;
-          end else if (kill_grant && lift_pending) begin
-            lift_pending <= 1'b0;
-            kill_req     <= 1'b1;
-            kill_whole   <= 1'b0;
-            kill_bin     <= LIFT_BIN;
-          end else if (draining && !kill_req && !offer_pending && !lift_pending) begin
+          if (draining && !kill_req && !staged_kill && !event_kill && !offer_pending &&
+              !lift_pending) begin
             draining <= 1'b0;
           end
 
@@ -377,15 +418,6 @@ module sbk_sched_job
               issue_carrier  <= commit_carrier;
               issue_rate     <= commit_rate;
               if (!noise_committed) issue_noise <= 1'b1;
-              lift_pending <= 1'b0;
-              if (beyond) begin
-                draining    <= 1'b1;
-                kill_req    <= 1'b1;
-                kill_whole  <= 1'b0;
-                kill_bin    <= retry_kill_bin;
-                cover_whole <= 1'b0;
-                cover_bin   <= retry_kill_bin;
-              end
             end
           end
 
@@ -400,17 +432,10 @@ module sbk_sched_job
             fail_pending   <= 1'b1;
             end_status     <= STATUS_AXI_ERROR;
             end_fail_bin   <= error_bin;
-            lift_pending   <= 1'b0;
-            draining       <= 1'b1;
-            kill_req       <= 1'b1;
-            kill_whole     <= 1'b0;
-            kill_bin       <= error_bin;
-            cover_whole    <= 1'b0;
-            cover_bin      <= error_bin;
           end
 
           // job finished
-          if (!kill_req && !draining &&
+          if (!kill_req && !draining && !event_kill && !staged_kill &&
               (all_committed || (fail_pending && noise_committed && commit_bin == end_fail_bin))) begin
             state <= JOB_END;
             if (all_committed) begin
@@ -421,14 +446,7 @@ module sbk_sched_job
 
           // abort, timeout or a read error in the noise pass
           if (stop) begin
-            state        <= JOB_STOP;
-            draining     <= 1'b1;
-            lift_pending <= 1'b0;
-            kill_req     <= 1'b1;
-            kill_whole   <= 1'b1;
-            kill_bin     <= '0;
-            cover_whole  <= 1'b1;
-            cover_bin    <= '0;
+            state <= JOB_STOP;
             if (error_noise) begin
               end_status   <= STATUS_AXI_ERROR;
               end_fail_bin <= '0;
@@ -440,10 +458,7 @@ module sbk_sched_job
         end
 
         JOB_STOP: begin
-          if (draining && offer_taken && !kill_req) begin
-            kill_req   <= 1'b1;
-            kill_whole <= 1'b1;
-          end else if (!kill_req && !offer_pending) begin
+          if (!kill_req && !staged_kill && !event_kill && !offer_pending) begin
             draining <= 1'b0;
             state    <= JOB_END;
           end
@@ -456,6 +471,30 @@ module sbk_sched_job
 
         default: state <= JOB_IDLE;
       endcase
+
+      // A kill wanted this cycle drains the context at once and is merged
+      // into the request a cycle later, with one not yet granted.
+      staged_kill <= event_kill;
+      if (event_kill) begin
+        staged_whole <= event_whole;
+        staged_bin   <= event_bin;
+        staged_lift  <= lift_only;
+        draining     <= 1'b1;
+        cover_whole  <= event_whole || (draining && cover_whole);
+        cover_bin    <= (draining && cover_bin < event_bin) ? cover_bin : event_bin;
+      end
+      if (staged_kill) begin
+        kill_req     <= 1'b1;
+        kill_whole   <= merged_whole;
+        kill_bin     <= merged_bin;
+        lift_pending <= staged_lift;
+      end else if (kill_grant && lift_pending) begin
+        lift_pending <= 1'b0;
+        kill_req     <= 1'b1;
+        kill_whole   <= 1'b0;
+        kill_bin     <= LIFT_BIN;
+      end
+      if (event_kill && !lift_only) lift_pending <= 1'b0;
     end
   end
 
