@@ -205,6 +205,7 @@ the suite yet.
    Use case 3: isolation under abort, timeout, read  top_ax_sched_abort,
    error and retries                                 top_ax_sched_timeout,
                                                      top_ax_sched_mix,
+                                                     top_ax_sched_random,
                                                      top_rx_sched_isolation
    Partitions and the new modes' submission limits   top_ax_sched_partition
    Result-ring write error latched per context,      not yet covered, rings are
@@ -276,12 +277,21 @@ table.
                                   freed only after it has landed
    formal_ingest_ax_order         Every landing and delivered beat belongs to  Bounded, 28 cycles
                                   the request that issued its burst
+   formal_sched_job_end           A job engine ends its job with no kill       Bounded, 24 cycles
+                                  pending, no command on offer and no work
+                                  alive at or above its failing bin
+   formal_sched_job_issue         A slot is offered only with no kill pending  Bounded, 24 cycles
+                                  and within the job's bins, and the last-bin
+                                  flag names the last bin
    ============================== ============================================ ======================
 
 The FIFO proof assumes one reset of both domains at power-on. The AXI
 proofs start after the read drain and use an in-order slave with request
-counts from 1 to 4,095. The scheduler queue has no proof, and its bound
-checker covers the same properties in simulation. The FIFO and peak-list
+counts from 1 to 4,095. The job engine proofs take the engine alone, with
+an environment that takes offered commands at any later cycle, reports
+live work in order once and drops killed work at the grant. The scheduler
+queue has no proof, and its bound checker covers the same properties in
+simulation, together with the engine's end condition. The FIFO and peak-list
 properties are also concurrent assertions in ``sbk_async_fifo_checker`` and
 ``sbk_peak_list_checker``. The AXI reader's burst count and beat count are
 asserted in ``sbk_ingest_checker``, and its slot and order invariants are

@@ -1,5 +1,5 @@
 # =============================================================================
-# tests.mk : SymbiYosys proofs of ingest, peak list and FIFO
+# tests.mk : SymbiYosys proofs of ingest, peak list, FIFO and job engine
 # =============================================================================
 
 # Every task runs as its own test, so they share the cores with the
@@ -35,3 +35,10 @@ $(call formal_test,peak_insert,content)
 $(call formal_test,ingest_ax,slots)
 $(call formal_test,ingest_ax,order)
 $(call formal_test,ingest_ax,reach)
+
+# =============================================================================
+# Scheduler job engine, bounded to 24 cycles
+# =============================================================================
+
+$(call formal_test,sched_job,end)
+$(call formal_test,sched_job,issue)

@@ -1,0 +1,226 @@
+// =============================================================================
+// sbk_sched_job_formal.sv : job engine kill and end proof harness
+// =============================================================================
+
+module sbk_sched_job_formal
+  import sbk_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   begin_valid,
+    input logic       [JOB_W-1:0] begin_job,
+    input sbk_desc_t              begin_desc,
+    input logic                   start_done,
+    input logic                   issue,
+    input logic                   taken,
+    input logic                   preempt,
+    input logic       [BIN_W-1:0] preempt_bin,
+    input logic                   outcome_valid,
+    input sbk_tag_t               outcome_tag,
+    input logic                   outcome_commit,
+    input logic                   error_valid,
+    input sbk_tag_t               error_tag,
+    input logic                   abort,
+    input logic                   tick,
+    input logic [TIMEOUT_W-1:0]   timeout,
+    input logic                   kill_grant,
+    input logic                   end_grant
+);
+
+  logic                    ready;
+  sbk_desc_t               desc;
+  logic       [ JOB_W-1:0] job;
+  logic                    issue_noise;
+  logic       [ BIN_W-1:0] issue_bin;
+  logic       [ NCO_W-1:0] issue_carrier;
+  logic       [RATE_W-1:0] issue_rate;
+  logic                    issue_safe;
+  logic                    issue_last;
+  logic                    kill_req;
+  logic                    kill_whole;
+  logic       [ BIN_W-1:0] kill_bin;
+  logic                    end_req;
+  sbk_status_e             end_status;
+  logic       [ BIN_W-1:0] end_fail_bin;
+  logic                    idle;
+  logic                    steady;
+  logic                    offer_pending;
+
+  sbk_sched_job u_job (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .begin_valid    (begin_valid),
+      .begin_job      (begin_job),
+      .begin_desc     (begin_desc),
+      .start_done     (start_done),
+      .ready          (ready),
+      .desc           (desc),
+      .job            (job),
+      .issue_noise    (issue_noise),
+      .issue_bin      (issue_bin),
+      .issue_carrier  (issue_carrier),
+      .issue_rate     (issue_rate),
+      .issue_safe     (issue_safe),
+      .issue_last     (issue_last),
+      .issue          (issue),
+      .offer_pending  (offer_pending),
+      .offer_taken    (offer_pending && taken),
+      .preempt        (preempt),
+      .preempt_bin    (preempt_bin),
+      .preempt_carrier(issue_carrier),
+      .preempt_rate   (issue_rate),
+      .preempt_safe   (1'b0),
+      .outcome_valid  (outcome_valid),
+      .outcome_tag    (outcome_tag),
+      .outcome_commit (outcome_commit),
+      .error_valid    (error_valid),
+      .error_tag      (error_tag),
+      .abort          (abort),
+      .tick           (tick),
+      .timeout        (timeout),
+      .kill_req       (kill_req),
+      .kill_whole     (kill_whole),
+      .kill_bin       (kill_bin),
+      .kill_grant     (kill_grant),
+      .end_req        (end_req),
+      .end_status     (end_status),
+      .end_fail_bin   (end_fail_bin),
+      .end_grant      (end_grant),
+      .idle           (idle),
+      .steady         (steady)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  // Reset in the first cycle only. The caller begins a job only on an idle
+  // engine, issues only a ready slot, grants only a request, and preempts
+  // only a steady engine.
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    assume (rst_n == started);
+    if (begin_valid) assume (idle);
+    if (issue) assume (ready && !offer_pending);
+    if (kill_grant) assume (kill_req);
+    if (end_grant) assume (end_req);
+    if (preempt) assume (steady && !offer_pending);
+    if (taken) assume (offer_pending);
+  end
+
+  // one command offered at a time, taken at some later cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) offer_pending <= 1'b0;
+    else if (issue) offer_pending <= 1'b1;
+    else if (taken) offer_pending <= 1'b0;
+  end
+
+  // Outcomes and read errors name only live work: taken, not killed and not
+  // yet reported. Bins report in order, so the live bins form a range that
+  // takes extend, reports shorten from below and kills cut from above. The
+  // sequencer takes nothing in the cycle of the kill pulse.
+  logic             offered_noise;
+  logic [BIN_W-1:0] offered_bin;
+  logic             noise_live;
+  logic [  BIN_W:0] live_low;
+  logic [  BIN_W:0] live_high;
+  logic             kill_pulse;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      offered_noise <= issue_noise;
+      offered_bin   <= issue_bin;
+    end
+    kill_pulse <= rst_n && kill_grant;
+    if (!rst_n || begin_valid) begin
+      noise_live <= 1'b0;
+      live_low   <= '0;
+      live_high  <= '0;
+    end else begin
+      logic             noise_next;
+      logic [  BIN_W:0] low_next;
+      logic [  BIN_W:0] high_next;
+      noise_next = noise_live;
+      low_next   = live_low;
+      high_next  = live_high;
+      if (offer_pending && taken) begin
+        if (offered_noise) begin
+          noise_next = 1'b1;
+        end else if (low_next == high_next) begin
+          low_next  = {1'b0, offered_bin};
+          high_next = {1'b0, offered_bin} + 1'b1;
+        end else begin
+          high_next = high_next + 1'b1;
+        end
+      end
+      // a preempted bin never reports
+      if (preempt) high_next = {1'b0, preempt_bin};
+      if (outcome_valid && outcome_tag.noise) noise_next = 1'b0;
+      if (outcome_valid && !outcome_tag.noise) low_next = low_next + 1'b1;
+      if (kill_grant) begin
+        if (kill_whole) begin
+          noise_next = 1'b0;
+          high_next  = low_next;
+        end else if ({1'b0, kill_bin} <= low_next) begin
+          high_next = low_next;
+        end else if ({1'b0, kill_bin} < high_next) begin
+          high_next = {1'b0, kill_bin};
+        end
+      end
+      noise_live <= noise_next;
+      live_low   <= low_next;
+      live_high  <= high_next;
+    end
+  end
+
+  always_comb begin
+    if (kill_pulse) assume (!taken);
+    // A preempted bin is the last one taken, and the bin before it still
+    // issues frames, so neither has reported.
+    if (preempt)
+      assume ({1'b0, preempt_bin} > live_low && {1'b0, preempt_bin} + 1'b1 == live_high &&
+              preempt_bin == issue_bin - BIN_W'(1));
+    if (offer_pending && taken && !offered_noise && live_low != live_high)
+      assume ({1'b0, offered_bin} == live_high);
+    if (outcome_valid) begin
+      assume (outcome_tag.job == job);
+      if (outcome_tag.noise) assume (noise_live && outcome_tag.bin == '0);
+      else assume (!noise_live && live_low != live_high && {1'b0, outcome_tag.bin} == live_low);
+    end
+    if (error_valid) begin
+      if (error_tag.noise) assume (noise_live && error_tag.bin == '0);
+      else assume ({1'b0, error_tag.bin} >= live_low && {1'b0, error_tag.bin} < live_high);
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  always_comb begin
+    if (rst_n) begin
+`ifdef CHECK_END
+      // A job ends with no kill pending and no command left on offer
+      if (end_req) assert (!kill_req && !offer_pending);
+      // and with none of its work alive except committed bins below a
+      // failing bin, which have all reported
+      if (end_req) assert (!noise_live);
+      if (end_req && end_status == STATUS_AXI_ERROR)
+        assert (live_low == live_high || live_high <= {1'b0, end_fail_bin});
+      if (end_req && end_status != STATUS_AXI_ERROR) assert (live_low == live_high);
+`endif
+`ifdef CHECK_ISSUE
+      // A slot is offered only with no kill pending and within the job's bins
+      if (ready) assert (!kill_req && (issue_noise || issue_bin < desc.bin_count));
+      if (ready) assert (issue_last == (!issue_noise && issue_bin == desc.bin_count - BIN_W'(1)));
+`endif
+    end
+  end
+
+  logic unused;
+  assign unused = ^{job, issue_safe};
+
+endmodule
