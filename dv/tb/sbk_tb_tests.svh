@@ -84,6 +84,7 @@ class sbk_test_runner;
       "sched_mix":       test_sched_mix();
       "sched_isolation": test_sched_isolation();
       "sched_ring_full": test_sched_ring_full();
+      "sched_random":    test_sched_random();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 

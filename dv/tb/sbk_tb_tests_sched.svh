@@ -464,3 +464,94 @@
     env.wait_records(5);
     checks++;
   endtask
+
+  // ===========================================================================
+  // Constrained-random jobs under random weights and priorities
+  // ===========================================================================
+
+  // Eight to twelve dual and pilot jobs on L5 and E5a codes are submitted
+  // over the four contexts at random times, with random weights, priority
+  // bits and AXI latency, one read error and one overflowing job. Every
+  // record must match its solo model run.
+  task automatic test_sched_random();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    sbk_tag_t   tag;
+    int         jobs;
+    int         per_ctx[CTX];
+    int         ctx;
+    int         truth_bin;
+    int         error_job;
+    int         overflow_job;
+    int         done;
+    bit         pilot_mode;
+    bit         e5;
+
+    if (!offload) $fatal(1, "sched_random runs in the offload build");
+    env.axi.max_latency = 600;
+    load_l5();
+    load_e5();
+    for (int c = 0; c < CTX; c++) begin
+      env.apb.write_ok(sched_block(c) + CTX_SETUP,
+                       {23'h0, 1'($urandom_range(3, 0) == 0), 4'h0, 4'($urandom_range(15, 1))});
+    end
+
+    jobs         = $urandom_range(12, 8);
+    error_job    = $urandom_range(jobs - 1, 0);
+    overflow_job = (error_job + 1 + $urandom_range(jobs - 2, 0)) % jobs;
+    done         = 0;
+    for (int n = 0; n < jobs; n++) begin
+      // keep room in the chosen queue by taking records first
+      do ctx = $urandom_range(CTX - 1, 0); while (per_ctx[ctx] == 2 * QUEUE_DEPTH);
+      while (env.sb.pending[ctx].size() == QUEUE_DEPTH) begin
+        env.wait_records(1);
+        done++;
+      end
+      per_ctx[ctx]++;
+      pilot_mode = $urandom_range(1, 0) && n != overflow_job;
+      e5         = $urandom_range(1, 0) && n != overflow_job;
+
+      cfg = new();
+      if (!cfg.randomize() with {
+            bin_count inside {[1 : 5]};
+            log2_w inside {[LOG2_W_MIN : LOG2_W_MIN + 1]};
+          })
+        $fatal(1, "job configuration does not randomize");
+      cfg.mode    = pilot_mode ? MODE_PILOT : MODE_DUAL;
+      cfg.channel = pilot_mode;
+      if (pilot_mode) cfg.k = 5'($urandom_range(12, 1));
+      if (n == overflow_job) cfg.k = 5'd10;
+      if (n == error_job && cfg.bin_count < 2) cfg.bin_count = 8'd2;
+      cfg.data_set  = e5 ? SET_E5A_DATA : SET_L5_DATA;
+      cfg.pilot_set = e5 ? SET_E5A_PILOT : SET_L5_PILOT;
+      cfg.noise_set = SET_NOISE;
+      cfg.plan_bins(-3000.0 + real'($urandom_range(6000, 0)), 500.0 / real'(cfg.k));
+
+      truth_bin = $urandom_range(cfg.bin_count - 1, 0);
+      signal = new(e5 ? e5a_data : l5_data, e5 ? e5a_pilot : l5_pilot);
+      signal.match_bin(cfg.carrier_word(truth_bin), cfg.rate_word(truth_bin));
+      signal.set_cn0(default_cn0() + 6.0 - real'($urandom_range(12, 0)));
+      if (n == overflow_job) begin
+        signal.cw_amplitude = 10.0;
+        signal.cw_hz        = 3100.0;
+      end
+      job = offload_job($sformatf("random_%0d", n), ctx, cfg, signal, truth_bin,
+                        phase_in_window(cfg, 0), $urandom_range(499, 0));
+      job.truth.valid = 1'b0;
+      if (n == error_job) begin
+        job.expect_axi_error = 1'b1;
+        job.fail_bin         = $urandom_range(cfg.bin_count - 1, 1);
+        tag                  = '0;
+        tag.ctx              = 2'(ctx);
+        tag.job              = 8'(env.next_job[ctx]);
+        tag.bin              = 8'(job.fail_bin);
+        env.axi.arm_error(tag);
+      end
+      env.submit_job(job);
+      sched_cycles($urandom_range(6000, 0));
+    end
+    env.wait_records(jobs - done);
+    if (!env.axi.injected) `SBK_ERROR(("sched_random: the armed read error was never injected"));
+    checks++;
+  endtask

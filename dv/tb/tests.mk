@@ -48,6 +48,9 @@ $(eval $(call top_test,sched_partition,ax,sched_partition,54,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,sched_mix,ax,sched_mix,55,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,sched_isolation,rx,sched_isolation,56,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,sched_ring_full,ax,sched_ring_full,57,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_random,ax,sched_random,58,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_random_s59,ax,sched_random,59,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_random_s60,ax,sched_random,60,SBK_LAYOUT_SIZE))
 
 # Seed 24: noise in one of the eight blocks lets another pilot alignment win
 # at the injected phase and bin, so the combination is not recovered. The
