@@ -219,7 +219,12 @@ class sbk_axi_memory;
     forever begin
       @(posedge vif.clk);
 
-      // beat accepted at this edge
+      // beats are offered from the first cycle seen out of reset, and RREADY
+      // may take one cycle more to rise
+      if (sys.core_rst_n !== 1'b1) settle = 0;
+      else if (settle < 2) settle++;
+
+      // beat accepted at this edge, or held
       if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
         beat++;
         if (beat == 16) begin
@@ -227,14 +232,11 @@ class sbk_axi_memory;
           beat = 0;
         end
       end else if (vif.rvalid === 1'b1 && sys.core_rst_n === 1'b1) begin
-        `SBK_ERROR(("AXI RREADY low with a beat pending"));
+        if (settle >= 2) `SBK_ERROR(("AXI RREADY low with a beat pending"));
         continue;
       end
 
-      // no beat is offered in reset or in the two cycles after it
-      if (sys.core_rst_n !== 1'b1) settle = 0;
-      else if (settle < 2) settle++;
-      if (settle < 2) begin
+      if (settle < 1) begin
         vif.rvalid <= 1'b0;
         vif.rlast  <= 1'b0;
         continue;

@@ -88,12 +88,36 @@ class sbk_env;
   endfunction
 
   // Core reset alone, leaving the last edge at reset release
+  // An APB read of ID is held in its access phase through the reset and must
+  // not complete. It is dropped at the release edge, as the master's own
+  // reset would.
   task automatic core_reset(int cycles);
+    bit probe;
     @(posedge sys.core_clk);
     sys.core_rst_n <= 1'b0;
-    repeat (cycles) @(posedge sys.core_clk);
+    probe = !apb.busy;
+    if (probe) begin
+      apb.busy = 1'b1;
+      apb.vif.psel    <= 1'b1;
+      apb.vif.penable <= 1'b0;
+      apb.vif.pwrite  <= 1'b0;
+      apb.vif.paddr   <= REG_ID;
+    end
+    for (int n = 1; n <= cycles; n++) begin
+      @(posedge sys.core_clk);
+      if (probe) begin
+        apb.vif.penable <= 1'b1;
+        if (n >= 2 && apb.vif.pready !== 1'b0)
+          `SBK_ERROR(("PREADY is %b in cycle %0d of a core reset with an access pending", apb.vif.pready, n));
+      end
+    end
     forget_core_state();
     sys.core_rst_n <= 1'b1;
+    if (probe) begin
+      apb.vif.psel    <= 1'b0;
+      apb.vif.penable <= 1'b0;
+      apb.busy = 1'b0;
+    end
   endtask
 
   task automatic fe_reset(int cycles);

@@ -27,6 +27,16 @@ package sbk_tb_pkg;
   import "DPI-C" function int          sbk_model_bin_retried(input int bin);
   import "DPI-C" function int unsigned sbk_model_noise_mean();
 
+`ifdef SBK_REG_HEADER
+  // Register header as software sees it
+  import "DPI-C" function int          sbk_header_global(input string name);
+  import "DPI-C" function int          sbk_header_context(input string name);
+  import "DPI-C" function int          sbk_header_access(input string name);
+  import "DPI-C" function int unsigned sbk_header_reset(input string name);
+  import "DPI-C" function int          sbk_header_block(input int ctx);
+  import "DPI-C" function int          sbk_header_ring_word(input int ctx, input int entry, input int word);
+`endif
+
   // ===========================================================================
   // Register map
   // ===========================================================================

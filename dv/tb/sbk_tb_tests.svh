@@ -73,6 +73,22 @@ class sbk_test_runner;
       "exponent_change": test_exponent_change();
       "reset_outstanding": test_reset_outstanding();
       "short_k":         test_short_k();
+      "share":           test_share();
+      "priority":        test_priority();
+      "isolation_abort": test_isolation("abort");
+      "isolation_timeout": test_isolation("timeout");
+      "isolation_axi_error": test_isolation("axi_error");
+      "abort_combiner":  test_abort_combiner();
+      "overflow_isolation": test_overflow_isolation();
+      "slot_race":       test_slot_race();
+      "axi_error_busy":  test_axi_error_busy();
+      "reg_map":         test_reg_map();
+      "reg_header":      test_reg_header();
+      "irq_mask":        test_irq_mask();
+      "ring_full":       test_ring_full();
+      "ring_wrap":       test_ring_wrap();
+      "flush_full_ring": test_flush_full_ring();
+      "ring_error":      test_ring_error();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -547,34 +563,44 @@ class sbk_test_runner;
   // ===========================================================================
 
   task automatic test_reset_midjob();
-    sbk_job_cfg cfg;
-    sbk_signal  signal;
-    sbk_job     job;
-    bit [31:0]  value;
-    int         commits;
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    bit [31:0]       value;
+    longint unsigned first;
+    int              commits;
+    int              ctx;
 
-    if (!offload) $fatal(1, "reset_midjob runs in the offload build");
     load_l5();
+    ctx    = $urandom_range(CTX - 1, 0);
     cfg    = l5_dual_cfg(4, LOG2_W_MIN, 4, 0.0);
     signal = l5_signal(cfg, 2, default_cn0());
-    job    = offload_job("reset_midjob_dropped", $urandom_range(CTX - 1, 0), cfg, signal, 2,
-                         phase_in_window(cfg, 0), 0);
+    if (offload) begin
+      job = offload_job("reset_midjob_dropped", ctx, cfg, signal, 2, phase_in_window(cfg, 0), 0);
+    end else begin
+      env.fe.source = signal;
+      cfg.start = 20'($urandom_range(12, 1));
+      env.wait_linked(100000);
+      env.capture_slot(ctx, 0, 1'b0, first);
+      job = receiver_job("reset_midjob_dropped", ctx, cfg, signal, 2, 0, first);
+    end
     env.submit_job(job);
 
-    // wait for the first committed bin, then reset with bursts in flight
+    // wait for the first committed bin, then reset in mid-job
     commits = 0;
     while (commits == 0) begin
       @(posedge env.sys.core_clk);
       foreach (sbk_hub::bin_events[i]) commits += sbk_hub::bin_events[i].commit && !sbk_hub::bin_events[i].tag.noise;
     end
     repeat ($urandom_range(2000, 1)) @(posedge env.sys.core_clk);
-    $display("[%0t] reset_midjob: core reset with %0d bursts outstanding", $time, env.axi.pending.size());
+    if (offload) $display("[%0t] reset_midjob: core reset with %0d bursts outstanding", $time, env.axi.pending.size());
     env.core_reset($urandom_range(20, 8));
 
     // first cycle after reset
     env.apb.transfer(1'b0, REG_ID, 32'h0, value, error_flag, 1'b1);
     if (value !== ID_VALUE || error_flag)
       `SBK_ERROR(("ID read in the first cycle after reset gave 0x%08h, PSLVERR %0d", value, error_flag));
+    if (!offload) slot_state_is(0, SLOT_FREE, "after a core reset in mid-job");
     apb_after_reset();
     repeat (5000) @(posedge env.sys.core_clk);
     if (sbk_hub::records.size() != 0) `SBK_ERROR(("a job dropped by the core reset wrote a record"));
@@ -582,10 +608,18 @@ class sbk_test_runner;
 
     // the engine runs a new job bit-exact
     load_l5();
+    ctx    = $urandom_range(CTX - 1, 0);
     cfg    = l5_dual_cfg(4, LOG2_W_MIN, 2, 250.0);
     signal = l5_signal(cfg, 1, default_cn0());
-    job    = offload_job("reset_midjob_after", $urandom_range(CTX - 1, 0), cfg, signal, 1,
-                         phase_in_window(cfg, 0), 0);
+    if (offload) begin
+      job = offload_job("reset_midjob_after", ctx, cfg, signal, 1, phase_in_window(cfg, 0), 0);
+    end else begin
+      env.fe.source = signal;
+      cfg.start = 20'($urandom_range(12, 1));
+      env.wait_linked(100000);
+      env.capture_slot(ctx, 1, 1'b0, first);
+      job = receiver_job("reset_midjob_after", ctx, cfg, signal, 1, 1, first);
+    end
     env.submit_job(job);
     env.wait_records(1);
   endtask
@@ -1280,4 +1314,6 @@ class sbk_test_runner;
     checks++;
     env.wait_records(1);
   endtask
+`include "sbk_tb_tests_sched.svh"
+`include "sbk_tb_tests_regs.svh"
 endclass

@@ -6,8 +6,10 @@ TOP_TB_AX_F   := dv/tb/tb_ax.f
 TOP_TB_RX_F   := dv/tb/tb_rx.f
 TOP_TB_MODEL  := dv/model/sbk_model.cpp dv/model/sbk_model_dpi.cpp
 
-# $(call top_test,NAME,BUILD,TEST,SEED,DEFINES)
-top_test = $(call sim_test,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),sbk_top_$(2),$(TOP_TB_MODEL),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4))
+TOP_TB_HEADER := dv/tb/sbk_tb_regs_header.c
+
+# $(call top_test,NAME,BUILD,TEST,SEED,DEFINES,EXTRA)
+top_test = $(call sim_test,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),sbk_top_$(2),$(TOP_TB_MODEL) $(6),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4))
 
 # =============================================================================
 # Per-landing tests at the layout size
@@ -36,6 +38,36 @@ $(eval $(call top_test,retry_order,ax,retry_order,29,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,exponent_change,ax,exponent_change,36,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_outstanding,ax,reset_outstanding,30,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,rewrite_while_queued_s101,rx,rewrite_while_queued,101,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,reset_midjob,rx,reset_midjob,37,SBK_LAYOUT_SIZE))
+
+# Scheduling, isolation and abort
+$(eval $(call top_test,share,ax,share,41,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority,ax,priority,42,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,isolation_abort,ax,isolation_abort,43,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,isolation_abort,rx,isolation_abort,44,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,isolation_timeout,ax,isolation_timeout,45,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,isolation_timeout,rx,isolation_timeout,46,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,isolation_axi_error,ax,isolation_axi_error,47,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,abort_combiner,ax,abort_combiner,48,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,overflow_isolation,ax,overflow_isolation,49,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,slot_race,rx,slot_race,50,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,axi_error_busy,ax,axi_error_busy,51,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,axi_error_busy_s52,ax,axi_error_busy,52,SBK_LAYOUT_SIZE))
+
+# Registers, rings and interrupts
+$(eval $(call top_test,reg_map,ax,reg_map,61,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,reg_map,rx,reg_map,62,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,reg_header,ax,reg_header,63,SBK_LAYOUT_SIZE SBK_REG_HEADER,$(TOP_TB_HEADER)))
+$(eval $(call top_test,reg_header,rx,reg_header,64,SBK_LAYOUT_SIZE SBK_REG_HEADER,$(TOP_TB_HEADER)))
+$(eval $(call top_test,irq_mask,ax,irq_mask,65,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,irq_mask,rx,irq_mask,66,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,ring_full,ax,ring_full,67,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,ring_full,rx,ring_full,68,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,ring_wrap,ax,ring_wrap,69,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,ring_wrap,rx,ring_wrap,70,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,flush_full_ring,ax,flush_full_ring,71,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,flush_full_ring,rx,flush_full_ring,72,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,ring_error,ax,ring_error,73,SBK_LAYOUT_SIZE))
 
 # Seed 24: noise in one of the eight blocks lets another pilot alignment win
 # at the injected phase and bin, so the combination is not recovered. The

@@ -1,0 +1,593 @@
+// =============================================================================
+// sbk_tb_tests_regs.svh : register, ring, interrupt and reset tests
+// =============================================================================
+
+  // ===========================================================================
+  // Register map of the specification
+  // ===========================================================================
+
+  typedef enum {
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_WO,
+    ACCESS_W1C
+  } sbk_access_e;
+
+  typedef struct {
+    string       name;
+    bit [15:0]   offset;
+    bit          per_ctx;
+    sbk_access_e access;
+    bit          has_reset;
+    bit [31:0]   reset;
+    bit [31:0]   mask;
+  } sbk_reg_t;
+
+  sbk_reg_t reg_map[$];
+
+  function void add_reg(string reg_name, bit [15:0] offset, bit per_ctx, sbk_access_e access, bit has_reset,
+                        bit [31:0] reset, bit [31:0] mask);
+    sbk_reg_t entry;
+    entry.name      = reg_name;
+    entry.offset    = offset;
+    entry.per_ctx   = per_ctx;
+    entry.access    = access;
+    entry.has_reset = has_reset;
+    entry.reset     = reset;
+    entry.mask      = mask;
+    reg_map.push_back(entry);
+  endfunction
+
+  // Offsets, types, reset values and fields of the global, capture and
+  // context tables. Reset values that the tables leave open are not checked.
+  function void make_reg_map();
+    bit [31:0] build;
+    build        = '0;
+    build[7:0]   = 8'(LOG2_N);
+    build[15:8]  = 8'(LOG2_W_MAX);
+    build[16]    = offload;
+    reg_map.delete();
+
+    //      name             offset  ctx  type        reset?  reset          RW mask
+    add_reg("ID",            'h000,  0,   ACCESS_RO,  1,      ID_VALUE,      '0);
+    add_reg("BUILD",         'h004,  0,   ACCESS_RO,  1,      build,         '0);
+    add_reg("STATUS",        'h008,  0,   ACCESS_RO,  1,      '0,            '0);
+    add_reg("CODE_SEL",      'h00C,  0,   ACCESS_RW,  0,      '0,            32'h01FF_000F);
+    add_reg("CODE_DATA",     'h010,  0,   ACCESS_WO,  0,      '0,            '0);
+    add_reg("IRQ_STATUS",    'h014,  0,   ACCESS_W1C, 1,      '0,            '0);
+    add_reg("IRQ_ENABLE",    'h018,  0,   ACCESS_RW,  1,      '0,            32'h0000_000F);
+    add_reg("CAPTURE",       'h020,  0,   ACCESS_WO,  0,      '0,            '0);
+    add_reg("SLOT_STATUS",   'h024,  0,   ACCESS_RO,  offload, '0,           '0);
+    add_reg("SLOT0_FIRST",   'h028,  0,   ACCESS_RO,  offload, '0,           '0);
+    add_reg("SLOT1_FIRST",   'h02C,  0,   ACCESS_RO,  offload, '0,           '0);
+    add_reg("DROPPED",       'h030,  0,   ACCESS_RO,  offload, '0,           '0);
+    for (int w = 0; w < DESC_WORDS; w++)
+      add_reg($sformatf("DESC%0d", w), 16'(4 * w), 1, ACCESS_RW, 0, '0, 32'hFFFF_FFFF);
+    add_reg("SUBMIT",        'h040,  1,   ACCESS_WO,  0,      '0,            '0);
+    add_reg("SUBMIT_STATUS", 'h044,  1,   ACCESS_RO,  0,      '0,            '0);
+    add_reg("QUEUE",         'h048,  1,   ACCESS_RO,  1,      '0,            '0);
+    add_reg("ABORT",         'h04C,  1,   ACCESS_WO,  0,      '0,            '0);
+    add_reg("SETUP",         'h050,  1,   ACCESS_RW,  1,      32'h1,         32'h0000_010F);
+    add_reg("RECORD_COUNT",  'h054,  1,   ACCESS_RO,  1,      '0,            '0);
+    add_reg("TIMEOUT",       'h058,  1,   ACCESS_RW,  1,      '0,            32'h00FF_FFFF);
+    add_reg("CODE_PART",     'h05C,  1,   ACCESS_RW,  1,      32'hFFFF,      32'h0000_FFFF);
+    add_reg("SLOT_PART",     'h060,  1,   ACCESS_RW,  1,      32'h3,         32'h0000_0003);
+    add_reg("WINDOW_FIRST",  'h064,  1,   ACCESS_RW,  1,      '0,            32'h0FFF_FFFF);
+    add_reg("WINDOW_LAST",   'h068,  1,   ACCESS_RW,  1,      32'h0FFF_FFFF, 32'h0FFF_FFFF);
+    add_reg("RING_BASE_LO",  'h06C,  1,   ACCESS_RW,  0,      '0,            32'hFFFF_FF80);
+    add_reg("RING_BASE_HI",  'h070,  1,   ACCESS_RW,  0,      '0,            32'h0000_00FF);
+    add_reg("RING_SIZE",     'h074,  1,   ACCESS_RW,  0,      '0,            32'h0000_000F);
+    add_reg("RING_HEAD",     'h078,  1,   ACCESS_RO,  1,      '0,            '0);
+    add_reg("RING_TAIL",     'h07C,  1,   ACCESS_RW,  0,      '0,            32'h0000_FFFF);
+    add_reg("RING_ERROR",    'h080,  1,   ACCESS_W1C, 1,      '0,            '0);
+    add_reg("SLOT_COUNT",    'h084,  1,   ACCESS_RO,  1,      '0,            '0);
+    add_reg("BIN_COUNT",     'h088,  1,   ACCESS_RO,  1,      '0,            '0);
+    add_reg("HYPOTHESES",    'h08C,  1,   ACCESS_RO,  1,      '0,            '0);
+    add_reg("ACCESSES",      'h090,  1,   ACCESS_RO,  1,      '0,            '0);
+  endfunction
+
+  function bit [15:0] reg_address(sbk_reg_t entry, int ctx);
+    return entry.per_ctx ? ctx_reg(ctx, entry.offset) : entry.offset;
+  endfunction
+
+  // ===========================================================================
+  // Register behaviour after a core reset
+  // ===========================================================================
+
+  task automatic check_reg_map();
+    bit [31:0] value;
+    bit [31:0] again;
+    bit [31:0] pattern;
+    bit        error;
+    int        contexts;
+
+    make_reg_map();
+    env.core_reset($urandom_range(20, 8));
+    @(posedge env.sys.core_clk);
+
+    // reset values
+    foreach (reg_map[i]) begin
+      contexts = reg_map[i].per_ctx ? CTX : 1;
+      for (int c = 0; c < contexts; c++) begin
+        if (!reg_map[i].has_reset || reg_map[i].access == ACCESS_WO) continue;
+        env.apb.read(reg_address(reg_map[i], c), value, error);
+        if (error) `SBK_ERROR(("%s of ctx %0d: read completed with PSLVERR", reg_map[i].name, c));
+        if (value !== reg_map[i].reset)
+          `SBK_ERROR(("%s of ctx %0d reads 0x%08h after a core reset, expected 0x%08h", reg_map[i].name, c,
+                      value, reg_map[i].reset));
+      end
+    end
+    checks++;
+
+    // RW fields take their value and other bits read 0, RO and W1C at 0 keep theirs
+    foreach (reg_map[i]) begin
+      contexts = reg_map[i].per_ctx ? CTX : 1;
+      for (int c = 0; c < contexts; c++) begin
+        case (reg_map[i].access)
+          ACCESS_RW: begin
+            for (int n = 0; n < 2; n++) begin
+              pattern = (n == 0) ? 32'($urandom) : ~pattern;
+              env.apb.write(reg_address(reg_map[i], c), pattern, error);
+              env.apb.read_ok(reg_address(reg_map[i], c), value);
+              if (error || value !== (pattern & reg_map[i].mask))
+                `SBK_ERROR(("%s of ctx %0d: wrote 0x%08h, read 0x%08h, expected 0x%08h (PSLVERR %0d)",
+                            reg_map[i].name, c, pattern, value, pattern & reg_map[i].mask, error));
+            end
+            if (reg_map[i].has_reset) env.apb.write_ok(reg_address(reg_map[i], c), reg_map[i].reset);
+          end
+          ACCESS_RO, ACCESS_W1C: begin
+            // the front end links and drops samples on its own after a core reset
+            if (!offload && !reg_map[i].has_reset && !reg_map[i].per_ctx) continue;
+            env.apb.read_ok(reg_address(reg_map[i], c), value);
+            env.apb.write(reg_address(reg_map[i], c), 32'hFFFF_FFFF, error);
+            env.apb.read_ok(reg_address(reg_map[i], c), again);
+            if (error) `SBK_ERROR(("%s of ctx %0d: write completed with PSLVERR", reg_map[i].name, c));
+            if (again !== value)
+              `SBK_ERROR(("%s of ctx %0d changed from 0x%08h to 0x%08h on a write", reg_map[i].name, c,
+                          value, again));
+          end
+          default: ;
+        endcase
+      end
+    end
+    checks++;
+
+    // unmapped addresses read 0 without error
+    foreach (unmapped_addresses[i]) begin
+      env.apb.read(unmapped_addresses[i], value, error);
+      if (value !== 32'h0 || error)
+        `SBK_ERROR(("unmapped address 0x%04h reads 0x%08h with PSLVERR %0d", unmapped_addresses[i], value, error));
+    end
+    checks++;
+    env.software_setup();
+  endtask
+
+  bit [15:0] unmapped_addresses[$] = '{16'h001C, 16'h0034, 16'h00FC, 16'h0194, 16'h01FC, 16'h04F8, 16'h0500,
+                                       16'h0FFC, 16'h2000, 16'hFFFC};
+
+  task automatic test_reg_map();
+    if (offload) unmapped_addresses.push_back(RING_WINDOW);
+    check_reg_map();
+  endtask
+
+  // ===========================================================================
+  // C register header against the map
+  // ===========================================================================
+
+`ifdef SBK_REG_HEADER
+  task automatic test_reg_header();
+    int offset;
+    make_reg_map();
+    foreach (reg_map[i]) begin
+      if (!reg_map[i].per_ctx) begin
+        offset = sbk_header_global(reg_map[i].name);
+      end else begin
+        offset = sbk_header_context(reg_map[i].name);
+      end
+      if (offset != int'(reg_map[i].offset))
+        `SBK_ERROR(("header: %s at 0x%03h, the map has 0x%03h", reg_map[i].name, offset, reg_map[i].offset));
+      if (sbk_header_access(reg_map[i].name) != int'(reg_map[i].access))
+        `SBK_ERROR(("header: %s has access type %0d, the map has %s", reg_map[i].name,
+                    sbk_header_access(reg_map[i].name), reg_map[i].access.name()));
+      if (reg_map[i].has_reset && reg_map[i].name != "BUILD"
+          && sbk_header_reset(reg_map[i].name) != reg_map[i].reset)
+        `SBK_ERROR(("header: %s resets to 0x%08h, the map has 0x%08h", reg_map[i].name,
+                    sbk_header_reset(reg_map[i].name), reg_map[i].reset));
+    end
+    for (int c = 0; c < CTX; c++) begin
+      if (sbk_header_block(c) != int'(ctx_reg(c, 16'h0)))
+        `SBK_ERROR(("header: ctx %0d block at 0x%04h, expected 0x%04h", c, sbk_header_block(c), ctx_reg(c, 16'h0)));
+      for (int e = 0; e < (1 << RING_RX_LOG2_MAX); e += 7)
+        for (int w = 0; w < RECORD_WORDS; w += 31)
+          if (sbk_header_ring_word(c, e, w) != int'(RING_WINDOW + RING_CTX_STRIDE * 16'(c) + 16'(RING_RECORD_BYTES * e + 4 * w)))
+            `SBK_ERROR(("header: ring word %0d of entry %0d of ctx %0d at 0x%04h", w, e, c,
+                        sbk_header_ring_word(c, e, w)));
+    end
+    checks++;
+
+    // the design behaves as the header says
+    if (offload) unmapped_addresses.push_back(RING_WINDOW);
+    check_reg_map();
+  endtask
+`else
+  task automatic test_reg_header();
+    $fatal(1, "reg_header needs the C header glue, built with SBK_REG_HEADER");
+  endtask
+`endif
+
+  // ===========================================================================
+  // Interrupt masking and clearing
+  // ===========================================================================
+
+  task automatic wait_head(int ctx, bit [15:0] head, longint unsigned limit);
+    bit [15:0]       value;
+    longint unsigned began;
+    began = sbk_hub::core_cycle;
+    do begin
+      repeat (200) @(posedge env.sys.core_clk);
+      env.rings.read_head(ctx, value);
+      if (sbk_hub::core_cycle - began > limit)
+        $fatal(1, "%s: ctx %0d RING_HEAD stays at %0d, expected %0d", name, ctx, value, head);
+    end while (value != head);
+    env.rings.head[ctx] = value;
+  endtask
+
+  task automatic irq_pin_is(int ctx, bit expected, string when);
+    repeat (4) @(posedge env.sys.core_clk);
+    if (env.sys.irq[ctx] !== expected)
+      `SBK_ERROR(("irq[%0d] is %b %s, expected %b", ctx, env.sys.irq[ctx], when, expected));
+  endtask
+
+  task automatic irq_status_is(int ctx, bit expected, string when);
+    bit [31:0] value;
+    env.apb.read_ok(REG_IRQ_STATUS, value);
+    if (value[ctx] !== expected)
+      `SBK_ERROR(("IRQ_STATUS 0x%0h %s, expected bit %0d at %b", value, when, ctx, expected));
+  endtask
+
+  task automatic test_irq_mask();
+    bit [CTX-1:0] enable;
+    bit [31:0]    value;
+    int           masked;
+    int           open;
+    sbk_job       job;
+
+    load_l5();
+    masked = $urandom_range(CTX - 1, 0);
+    open   = (masked + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    if (!offload) capture_slots(masked, open);
+    enable         = 4'($urandom);
+    enable[masked] = 1'b0;
+    enable[open]   = 1'b1;
+    env.rings.irq_enable = enable;
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'(enable));
+    env.apb.read_ok(REG_IRQ_ENABLE, value);
+    if (value !== 32'(enable)) `SBK_ERROR(("IRQ_ENABLE reads 0x%08h, written 0x%0h", value, enable));
+
+    // one record each, the pin following the enable
+    env.submit_job(short_job("irq_masked", masked, 2, 2, 1'b1));
+    env.submit_job(short_job("irq_open", open, 2, 2, 1'b1));
+    env.wait_records(2);
+
+    // a masked record raises the status bit only
+    job = short_job("irq_masked_held", masked, 1, 2, 1'b1);
+    env.submit_job(job);
+    wait_head(masked, env.rings.tail[masked] + 16'd1, 64'd2_000_000);
+    irq_status_is(masked, 1'b1, "after a masked record");
+    irq_pin_is(masked, 1'b0, "with its enable clear");
+
+    // clearing other bits or writing 0 keeps it
+    env.apb.write_ok(REG_IRQ_STATUS, 32'(~(1 << masked)) & 32'hF);
+    env.apb.write_ok(REG_IRQ_STATUS, 32'h0);
+    irq_status_is(masked, 1'b1, "after writes without its bit");
+
+    // the enable gates the pin both ways
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'(enable | (1 << masked)));
+    irq_pin_is(masked, 1'b1, "once enabled with the status bit set");
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'(enable));
+    irq_pin_is(masked, 1'b0, "once disabled again");
+    irq_status_is(masked, 1'b1, "after the enable changes");
+
+    // W1C
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'(enable | (1 << masked)));
+    env.apb.write_ok(REG_IRQ_STATUS, 32'(1 << masked));
+    irq_status_is(masked, 1'b0, "after its W1C write");
+    irq_pin_is(masked, 1'b0, "after its W1C write");
+    env.apb.write_ok(REG_IRQ_ENABLE, 32'(enable));
+    env.rings.irq_unsure[masked] = 1'b1;
+    env.wait_records(1);
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Ring full: the context waits, the others go on
+  // ===========================================================================
+
+  task automatic test_ring_full();
+    sbk_job          jobs[$];
+    int              ctx;
+    int              other;
+    int              other_done;
+    int              entries;
+    bit              running;
+    bit              held;
+    bit [15:0]       value;
+    bit [31:0]       count;
+    longint unsigned full_cycle;
+    longint unsigned resumed;
+
+    load_l5();
+    ctx   = $urandom_range(CTX - 1, 0);
+    other = (ctx + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    if (!offload) capture_slots(ctx, other);
+    env.rings.setup(ctx, env.rings.base[ctx], 0);
+    env.rings.reading[ctx] = 1'b0;
+
+    for (int n = 0; n < 3; n++) begin
+      jobs.push_back(short_job($sformatf("ring_full_%0d", n), ctx, (n == 1) ? 3 : 1, 2, 1'b1));
+      env.submit_job(jobs[$]);
+    end
+    for (int n = 0; n < 3; n++) env.submit_job(short_job($sformatf("ring_full_other_%0d", n), other, 3, 4));
+    start_reader();
+
+    // one record fills the ring
+    wait_head(ctx, 16'd1, 64'd4_000_000);
+    full_cycle = sbk_hub::core_cycle;
+
+    // the other context finishes its jobs meanwhile
+    other_done = matched_records(other);
+    while (matched_records(other) < 3) @(posedge env.sys.core_clk);
+    repeat (20000) @(posedge env.sys.core_clk);
+    env.rings.read_head(ctx, value);
+    if (value != 16'd1) `SBK_ERROR(("ring_full: RING_HEAD moved to %0d with a full ring of one entry", value));
+    env.apb.read_ok(ctx_reg(ctx, CTX_RECORD_COUNT), count);
+    if (count != 32'd1) `SBK_ERROR(("ring_full: RECORD_COUNT %0d with one record written", count));
+    read_queue(ctx, entries, running, held);
+    if (entries == 0) `SBK_ERROR(("ring_full: QUEUE shows no entry while two jobs wait"));
+    if (slots_between(ctx, full_cycle, sbk_hub::core_cycle, 1'b0) > 1)
+      `SBK_ERROR(("ring_full: ctx %0d got %0d slots with its ring full", ctx,
+                  slots_between(ctx, full_cycle, sbk_hub::core_cycle, 1'b0)));
+    $display("[%0t] ring_full: ring full for %0d core cycles, the other context wrote %0d records meanwhile",
+             $time, sbk_hub::core_cycle - full_cycle, matched_records(other) - other_done);
+    if (matched_records(other) == other_done)
+      `SBK_ERROR(("ring_full: the other context wrote no record while the ring was full"));
+
+    // reading the ring lets the context go on
+    resumed = sbk_hub::core_cycle;
+    env.rings.reading[ctx] = 1'b1;
+    stop_reader();
+    foreach (jobs[i]) if (!jobs[i].matched) `SBK_ERROR(("ring_full: job %0d record differs", jobs[i].number));
+    if (slots_between(ctx, resumed, sbk_hub::core_cycle, 1'b0) == 0)
+      `SBK_ERROR(("ring_full: the context got no slot after its ring was read"));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Ring wrap and entry addresses
+  // ===========================================================================
+
+  task automatic test_ring_wrap();
+    int        ctx;
+    int        wide;
+    int        total[CTX];
+    int        written;
+    bit [39:0] expected;
+
+    load_l5();
+    ctx  = $urandom_range(CTX - 1, 0);
+    wide = (ctx + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    if (!offload) capture_slots(ctx, wide);
+
+    // two entries, and a size that the receiver build caps at eight
+    env.rings.setup(ctx, env.rings.base[ctx], 1);
+    env.rings.setup(wide, env.rings.base[wide], offload ? 3 : 5);
+    total[ctx]  = 5;
+    total[wide] = env.rings.entries(wide) + 2;
+    refill_bins  = 1;
+    refill_k     = 1;
+    refill_pilot = 1'b1;
+    foreach (total[c]) begin
+      if (total[c] == 0) continue;
+      for (int n = 0; n < 3; n++)
+        env.submit_job(short_job($sformatf("ring_wrap_c%0d_%0d", c, n), c, 1, 1, 1'b1));
+      refill[c] = 1'b1;
+    end
+    start_reader();
+    while (env.next_job[ctx] < total[ctx] || env.next_job[wide] < total[wide]) begin
+      @(posedge env.sys.core_clk);
+      refill[ctx]  = env.next_job[ctx] < total[ctx];
+      refill[wide] = env.next_job[wide] < total[wide];
+    end
+    stop_reader();
+
+    foreach (total[c]) begin
+      if (total[c] == 0) continue;
+      if (env.rings.tail[c] != 16'(env.next_job[c]))
+        `SBK_ERROR(("ring_wrap: ctx %0d read %0d records, %0d jobs ran", c, env.rings.tail[c], env.next_job[c]));
+      if (matched_records(c) != env.next_job[c])
+        `SBK_ERROR(("ring_wrap: ctx %0d has %0d records equal to the model of %0d", c, matched_records(c),
+                    env.next_job[c]));
+    end
+
+    // every write lands on entry r mod size of its own ring
+    if (offload) begin
+      foreach (total[c]) begin
+        if (total[c] == 0) continue;
+        written = 0;
+        foreach (env.axi.write_log[i]) begin
+          if (env.axi.write_log[i].address < env.rings.base[c]
+              || env.axi.write_log[i].address >= env.rings.base[c] + 40'(RING_RECORD_BYTES * env.rings.entries(c)))
+            continue;
+          expected = env.rings.entry_address(c, 16'(written));
+          if (env.axi.write_log[i].address != expected)
+            `SBK_ERROR(("ring_wrap: record %0d of ctx %0d written at 0x%010h, expected 0x%010h", written, c,
+                        env.axi.write_log[i].address, expected));
+          written++;
+        end
+        if (written != env.next_job[c])
+          `SBK_ERROR(("ring_wrap: %0d ring writes for ctx %0d, %0d records", written, c, env.next_job[c]));
+      end
+      if (env.axi.write_log.size() != env.next_job[ctx] + env.next_job[wide])
+        `SBK_ERROR(("ring_wrap: %0d ring writes in all, %0d records", env.axi.write_log.size(),
+                    env.next_job[ctx] + env.next_job[wide]));
+    end
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Abort with a full ring: records are held, never lost
+  // ===========================================================================
+
+  task automatic test_flush_full_ring();
+    sbk_job          jobs[$];
+    int              ctx;
+    int              other;
+    int              entries;
+    int              commits;
+    bit              running;
+    bit              held;
+    bit [15:0]       value;
+    longint unsigned abort_cycle;
+
+    load_l5();
+    ctx   = $urandom_range(CTX - 1, 0);
+    other = (ctx + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    if (!offload) capture_slots(ctx, other);
+    env.rings.setup(ctx, env.rings.base[ctx], 0);
+    env.rings.reading[ctx] = 1'b0;
+
+    // a short job fills the ring, and a long one is left behind two more
+    jobs.push_back(short_job("flush_full_0", ctx, 1, 2, 1'b1));
+    jobs.push_back(short_job("flush_full_1", ctx, 6, 4));
+    jobs.push_back(short_job("flush_full_2", ctx, 2, 2));
+    jobs.push_back(short_job("flush_full_3", ctx, 2, 2));
+    foreach (jobs[i]) env.submit_job(jobs[i]);
+    env.submit_job(short_job("flush_full_other", other, 3, 4));
+    start_reader();
+
+    wait_head(ctx, 16'd1, 64'd4_000_000);
+    repeat (20000) @(posedge env.sys.core_clk);
+    read_queue(ctx, entries, running, held);
+    if (entries != 3) `SBK_ERROR(("flush_full_ring: QUEUE shows %0d entries before the abort, expected 3", entries));
+    abort_context(ctx, abort_cycle);
+
+    // the second job ends as far as it got, the later ones are flushed
+    commits = sbk_scoreboard::committed_bins(jobs[1]);
+    if (first_slot_index(ctx, jobs[1].number) < 0) jobs[1].end_status = STATUS_FLUSHED;
+    else if (commits < int'(jobs[1].cfg.bin_count)) jobs[1].end_status = STATUS_ABORTED;
+    jobs[2].end_status = STATUS_FLUSHED;
+    jobs[3].end_status = STATUS_FLUSHED;
+    $display("[%0t] flush_full_ring: aborted with job %0d at %0d committed bins, ending %s", $time,
+             jobs[1].number, commits, jobs[1].end_status.name());
+
+    // three records wait for a ring of one entry and hold their entries
+    repeat (20000) @(posedge env.sys.core_clk);
+    env.rings.read_head(ctx, value);
+    if (value != 16'd1) `SBK_ERROR(("flush_full_ring: RING_HEAD moved to %0d with a full ring", value));
+    read_queue(ctx, entries, running, held);
+    if (entries != 3)
+      `SBK_ERROR(("flush_full_ring: QUEUE shows %0d entries while three records wait, expected 3", entries));
+
+    env.rings.reading[ctx] = 1'b1;
+    stop_reader();
+    foreach (jobs[i])
+      if (!jobs[i].matched) `SBK_ERROR(("flush_full_ring: job %0d record differs", jobs[i].number));
+    read_queue(ctx, entries, running, held);
+    if (entries != 0 || running) `SBK_ERROR(("flush_full_ring: QUEUE shows %0d entries after every record", entries));
+
+    // the context runs on
+    env.submit_job(short_job("flush_full_after", ctx, 1, 2, 1'b1));
+    env.wait_records(1);
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Ring write error: latched, entry freed, context held
+  // ===========================================================================
+
+  task automatic test_ring_error();
+    sbk_job          first;
+    sbk_job          second;
+    int              ctx;
+    int              other;
+    int              other_done;
+    int              entries;
+    int              writes;
+    bit              running;
+    bit              held;
+    bit [31:0]       value;
+    bit [15:0]       head;
+    longint unsigned began;
+    longint unsigned error_cycle;
+
+    if (!offload) $fatal(1, "ring_error runs in the offload build");
+    load_l5();
+    ctx   = $urandom_range(CTX - 1, 0);
+    other = (ctx + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    env.axi.arm_write_error(env.rings.base[ctx], env.rings.base[ctx] + 40'(RING_RECORD_BYTES * env.rings.entries(ctx) - 1));
+    env.rings.reading[ctx] = 1'b0;
+
+    first  = short_job("ring_error_lost", ctx, 1, 2, 1'b1);
+    second = short_job("ring_error_next", ctx, 3, 4);
+    env.submit_job(first);
+    env.submit_job(second);
+    for (int n = 0; n < 3; n++) env.submit_job(short_job($sformatf("ring_error_other_%0d", n), other, 3, 4));
+    start_reader();
+
+    // the failed write latches the job number and holds the context
+    began = sbk_hub::core_cycle;
+    do begin
+      repeat (200) @(posedge env.sys.core_clk);
+      env.apb.read_ok(ctx_reg(ctx, CTX_RING_ERROR), value);
+      if (sbk_hub::core_cycle - began > 64'd4_000_000) $fatal(1, "ring_error: RING_ERROR never set");
+    end while (!value[0]);
+    error_cycle = sbk_hub::core_cycle;
+    if (!env.axi.write_error_injected) `SBK_ERROR(("ring_error: RING_ERROR set with no error injected"));
+    if (value[15:8] != 8'(first.number))
+      `SBK_ERROR(("ring_error: RING_ERROR 0x%08h names job %0d, expected %0d", value, value[15:8], first.number));
+    env.rings.read_head(ctx, head);
+    if (head != 16'd0) `SBK_ERROR(("ring_error: RING_HEAD advanced to %0d on a failed write", head));
+    irq_status_is(ctx, 1'b1, "after a failed ring write");
+    read_queue(ctx, entries, running, held);
+    if (!held) `SBK_ERROR(("ring_error: QUEUE does not show the context held"));
+    if (entries != 1) `SBK_ERROR(("ring_error: QUEUE shows %0d entries, the failed job's entry must be free", entries));
+
+    // the lost record leaves the scoreboard
+    void'(env.sb.pending[ctx].pop_front());
+    if (!env.drop_bus_record(ctx)) `SBK_ERROR(("ring_error: the lost record never crossed record_bus"));
+    env.lost_records[ctx]++;
+
+    // the other context goes on while this one is held
+    other_done = matched_records(other);
+    while (matched_records(other) < 3) @(posedge env.sys.core_clk);
+    repeat (20000) @(posedge env.sys.core_clk);
+    if (matched_records(other) == other_done)
+      `SBK_ERROR(("ring_error: the other context wrote no record while this one was held"));
+    if (slots_between(ctx, error_cycle, sbk_hub::core_cycle, 1'b0) > 1)
+      `SBK_ERROR(("ring_error: the held context got %0d slots", slots_between(ctx, error_cycle, sbk_hub::core_cycle, 1'b0)));
+    env.apb.read_ok(ctx_reg(ctx, CTX_RING_ERROR), value);
+    if (!value[0]) `SBK_ERROR(("ring_error: RING_ERROR cleared itself"));
+
+    // clearing lets the context go on, its next record at the same entry
+    env.apb.write_ok(ctx_reg(ctx, CTX_RING_ERROR), 32'h1);
+    env.apb.read_ok(ctx_reg(ctx, CTX_RING_ERROR), value);
+    if (value[0]) `SBK_ERROR(("ring_error: RING_ERROR stays set after its W1C write"));
+    read_queue(ctx, entries, running, held);
+    if (held) `SBK_ERROR(("ring_error: QUEUE shows the context held after the clear"));
+    env.apb.write_ok(REG_IRQ_STATUS, 32'(1 << ctx));
+    env.rings.reading[ctx] = 1'b1;
+    stop_reader();
+    if (!second.matched) `SBK_ERROR(("ring_error: the next job's record differs"));
+    writes = 0;
+    foreach (env.axi.write_log[i]) begin
+      if (env.axi.write_log[i].address < env.rings.base[ctx]
+          || env.axi.write_log[i].address >= env.rings.base[ctx] + 40'(RING_RECORD_BYTES * env.rings.entries(ctx)))
+        continue;
+      if (env.axi.write_log[i].address != env.rings.base[ctx])
+        `SBK_ERROR(("ring_error: write %0d of the ring at 0x%010h, expected entry 0 at 0x%010h", writes,
+                    env.axi.write_log[i].address, env.rings.base[ctx]));
+      writes++;
+    end
+    if (writes != 2) `SBK_ERROR(("ring_error: %0d writes to the ring, expected the failed one and the next record", writes));
+    checks++;
+  endtask

@@ -1,0 +1,765 @@
+// =============================================================================
+// sbk_tb_tests_sched.svh : scheduling, isolation and abort tests
+// =============================================================================
+
+  // ===========================================================================
+  // Context registers
+  // ===========================================================================
+
+  static function bit [15:0] ctx_reg(int ctx, bit [15:0] offset);
+    return CTX_BASE + CTX_STRIDE * 16'(ctx) + offset;
+  endfunction
+
+  task automatic set_setup(int ctx, int weight, bit high_priority);
+    bit [31:0] value;
+    value       = '0;
+    value[3:0]  = 4'(weight);
+    value[8]    = high_priority;
+    env.apb.write_ok(ctx_reg(ctx, CTX_SETUP), value);
+  endtask
+
+  task automatic set_timeout(int ctx, int units);
+    env.apb.write_ok(ctx_reg(ctx, CTX_TIMEOUT), 32'(units));
+  endtask
+
+  task automatic abort_context(int ctx, output longint unsigned cycle);
+    env.apb.write_ok(ctx_reg(ctx, CTX_ABORT), 32'($urandom));
+    cycle = sbk_hub::core_cycle;
+    $display("[%0t] %s: ctx %0d aborted", $time, name, ctx);
+  endtask
+
+  task automatic read_queue(int ctx, output int entries, output bit running, output bit held);
+    bit [31:0] value;
+    env.apb.read_ok(ctx_reg(ctx, CTX_QUEUE), value);
+    entries = int'(value[2:0]);
+    running = value[4];
+    held    = value[5];
+  endtask
+
+  // ===========================================================================
+  // Short jobs at the layout size
+  // ===========================================================================
+
+  // Slots owned in the receiver build, filled by capture_slots
+  longint unsigned slot_first[2];
+  int              slot_owner[2];
+  sbk_signal       fe_signal;
+
+  task automatic capture_slots(int owner0, int owner1);
+    sbk_job_cfg cfg;
+    cfg       = l5_dual_cfg(4, LOG2_W_MIN, 2, -500.0);
+    fe_signal = l5_signal(cfg, 1, default_cn0());
+    env.fe.source = fe_signal;
+    env.wait_linked(100000);
+    env.capture_slot(owner0, 0, 1'b0, slot_first[0]);
+    env.capture_slot(owner1, 1, 1'b0, slot_first[1]);
+    slot_owner[0] = owner0;
+    slot_owner[1] = owner1;
+  endtask
+
+  // Dual job of K blocks, or a pilot job, with its own snapshot or on the
+  // context's own slot. Records are compared with the model only.
+  function sbk_job short_job(string tag, int ctx, int bin_total, int k, bit pilot = 1'b0);
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    int         truth_bin;
+    int         slot;
+
+    truth_bin   = $urandom_range(bin_total - 1, 0);
+    cfg         = l5_dual_cfg(k, LOG2_W_MIN, bin_total, -1000.0 + real'($urandom_range(2000, 0)));
+    cfg.mode    = pilot ? MODE_PILOT : MODE_DUAL;
+    cfg.channel = pilot;
+    if (offload) begin
+      signal = l5_signal(cfg, truth_bin, default_cn0());
+      job    = offload_job(tag, ctx, cfg, signal, truth_bin, phase_in_window(cfg, 0), $urandom_range(199, 0));
+    end else begin
+      slot = (slot_owner[0] == ctx) ? 0 : 1;
+      if (slot_owner[slot] != ctx) $fatal(1, "%s: ctx %0d owns no slot", tag, ctx);
+      cfg.start = 20'($urandom_range(12, 1));
+      job = receiver_job(tag, ctx, cfg, fe_signal, truth_bin, slot, slot_first[slot]);
+    end
+    job.truth.valid = 1'b0;
+    return job;
+  endfunction
+
+  // ===========================================================================
+  // Record reader running beside a test
+  // ===========================================================================
+
+  bit     reader_stop;
+  bit     reader_done;
+  bit     refill[CTX];
+  int     refill_bins = 4;
+  int     refill_k    = 1;
+  bit     refill_pilot = 1'b1;
+  sbk_job read_jobs[$];
+
+  typedef struct {
+    longint unsigned cycle;
+    int              ctx;
+    int              slots;
+  } sbk_submission_t;
+
+  sbk_submission_t submissions[$];
+
+  task automatic submit_counted(sbk_job job);
+    sbk_submission_t entry;
+    env.submit_job(job);
+    entry.cycle = sbk_hub::core_cycle;
+    entry.ctx   = job.ctx;
+    entry.slots = 1 + int'(job.cfg.bin_count);
+    submissions.push_back(entry);
+  endtask
+
+  // Reads every record, and submits a new job for a context in refill for
+  // each record of that context, so its queue stays as long as it was
+  task automatic reader();
+    sbk_job job;
+    reader_done = 1'b0;
+    forever begin
+      if (env.sb.outstanding() == 0) begin
+        if (reader_stop) break;
+        @(posedge env.sys.core_clk);
+        continue;
+      end
+      env.wait_record(job);
+      if (job == null) continue;
+      read_jobs.push_back(job);
+      if (refill[job.ctx] && !reader_stop)
+        submit_counted(short_job($sformatf("%s_c%0d_%0d", name, job.ctx, env.next_job[job.ctx]), job.ctx,
+                                 refill_bins, refill_k, refill_pilot));
+    end
+    reader_done = 1'b1;
+  endtask
+
+  task automatic start_reader();
+    reader_stop = 1'b0;
+    fork
+      reader();
+    join_none
+  endtask
+
+  task automatic stop_reader();
+    foreach (refill[c]) refill[c] = 1'b0;
+    reader_stop = 1'b1;
+    wait (reader_done);
+  endtask
+
+  // Records of a context that matched the model
+  function int matched_records(int ctx);
+    int count;
+    count = 0;
+    foreach (env.sb.finished[i]) count += (env.sb.finished[i].ctx == ctx && env.sb.finished[i].matched);
+    return count;
+  endfunction
+
+  // ===========================================================================
+  // Slot events
+  // ===========================================================================
+
+  function int first_slot_index(int ctx, int job);
+    foreach (sbk_hub::slots[i])
+      if (sbk_hub::slots[i].tag.ctx == 2'(ctx) && sbk_hub::slots[i].tag.job == 8'(job)) return i;
+    return -1;
+  endfunction
+
+  function int last_slot_index(int ctx, int job);
+    int found;
+    found = -1;
+    foreach (sbk_hub::slots[i])
+      if (sbk_hub::slots[i].tag.ctx == 2'(ctx) && sbk_hub::slots[i].tag.job == 8'(job)) found = i;
+    return found;
+  endfunction
+
+  function int slots_between(int ctx, longint unsigned from_cycle, longint unsigned to_cycle, bit others);
+    int count;
+    count = 0;
+    foreach (sbk_hub::slots[i])
+      if (sbk_hub::slots[i].cycle > from_cycle && sbk_hub::slots[i].cycle < to_cycle
+          && ((sbk_hub::slots[i].tag.ctx == 2'(ctx)) != others))
+        count++;
+    return count;
+  endfunction
+
+  // ===========================================================================
+  // Deficit round robin reference
+  // ===========================================================================
+
+  // Slot owners when every context always has a job: a context receives its
+  // weight in credits when its turn comes and keeps the turn while it has
+  // credits.
+  static function void drr_sequence(int weights[CTX], int count, ref int owners[$]);
+    int credits[CTX];
+    int turn;
+    owners.delete();
+    foreach (credits[c]) credits[c] = 0;
+    turn = 0;
+    while (owners.size() < count) begin
+      if (credits[turn] == 0) credits[turn] = (weights[turn] == 0) ? 1 : weights[turn];
+      owners.push_back(turn);
+      credits[turn]--;
+      if (credits[turn] == 0) turn = (turn + 1) % CTX;
+    end
+  endfunction
+
+  static function void window_range(int owners[$], int width, output int low[CTX], output int high[CTX]);
+    int count[CTX];
+    foreach (low[c]) begin
+      low[c]  = width;
+      high[c] = 0;
+    end
+    for (int first = 0; first + width <= owners.size(); first++) begin
+      foreach (count[c]) count[c] = 0;
+      for (int i = first; i < first + width; i++) count[owners[i]]++;
+      foreach (count[c]) begin
+        if (count[c] < low[c])  low[c]  = count[c];
+        if (count[c] > high[c]) high[c] = count[c];
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Four backlogged contexts weighted 4:2:1:1
+  // ===========================================================================
+
+  task automatic test_share();
+    int              weights[CTX];
+    int              programmed[CTX];
+    int              shares[CTX];
+    int              reference[$];
+    int              observed[$];
+    int              low[CTX];
+    int              high[CTX];
+    int              seen_low[CTX];
+    int              seen_high[CTX];
+    int              remaining[CTX];
+    int              run_ctx;
+    int              run_length;
+    int              longest[CTX];
+    int              first;
+    int              best_first;
+    int              best_length;
+    int              target;
+    int              next_submission;
+    longint unsigned began;
+
+    if (!offload) $fatal(1, "share runs in the offload build, where every context has a snapshot");
+    shares = '{4, 2, 1, 1};
+    shares.shuffle();
+    weights = shares;
+    load_l5();
+    for (int c = 0; c < CTX; c++) begin
+      // weight 0 serves as 1
+      programmed[c] = (weights[c] == 1 && $urandom_range(1, 0)) ? 0 : weights[c];
+      set_setup(c, programmed[c], 1'b0);
+    end
+    $display("[%0t] share: weights %0d:%0d:%0d:%0d, programmed %0d:%0d:%0d:%0d", $time,
+             weights[0], weights[1], weights[2], weights[3],
+             programmed[0], programmed[1], programmed[2], programmed[3]);
+
+    // three jobs queued per context, one more for each record
+    refill_bins  = 6;
+    refill_k     = 1;
+    refill_pilot = 1'b1;
+    for (int n = 0; n < 3; n++)
+      for (int c = 0; c < CTX; c++)
+        submit_counted(short_job($sformatf("share_c%0d_%0d", c, n), c, refill_bins, refill_k, refill_pilot));
+    foreach (refill[c]) refill[c] = 1'b1;
+    start_reader();
+
+    target = 64 * 3 + 32;
+    began  = sbk_hub::core_cycle;
+    while (sbk_hub::slots.size() < target) begin
+      repeat (1000) @(posedge env.sys.core_clk);
+      if (sbk_hub::core_cycle - began > 64'd20_000_000) $fatal(1, "share: only %0d slots issued", sbk_hub::slots.size());
+    end
+    stop_reader();
+
+    // slots issued while every context had an unissued slot submitted before it
+    foreach (remaining[c]) remaining[c] = 0;
+    next_submission = 0;
+    best_first  = 0;
+    best_length = 0;
+    first       = -1;
+    foreach (sbk_hub::slots[i]) begin
+      bit backlogged;
+      while (next_submission < submissions.size() && submissions[next_submission].cycle < sbk_hub::slots[i].cycle) begin
+        remaining[submissions[next_submission].ctx] += submissions[next_submission].slots;
+        next_submission++;
+      end
+      backlogged = 1'b1;
+      foreach (remaining[c]) backlogged &= (remaining[c] >= ((c == sbk_hub::slots[i].tag.ctx) ? 2 : 1));
+      remaining[sbk_hub::slots[i].tag.ctx]--;
+      if (backlogged && first < 0) first = i;
+      if (!backlogged) first = -1;
+      if (first >= 0 && i - first + 1 > best_length) begin
+        best_first  = first;
+        best_length = i - first + 1;
+      end
+      if (sbk_hub::slots[i].safe) `SBK_ERROR(("share: slot %0d of ctx %0d ran with the safe schedule", i,
+                                              sbk_hub::slots[i].tag.ctx));
+    end
+    $display("[%0t] share: %0d slots, %0d in the longest backlogged run from slot %0d", $time,
+             sbk_hub::slots.size(), best_length, best_first);
+    if (best_length < 128)
+      `SBK_ERROR(("share: only %0d consecutive slots with every context backlogged, 128 needed", best_length));
+
+    // windows of the reference and of the run
+    drr_sequence(weights, 64 * 8, reference);
+    window_range(reference, 64, low, high);
+    for (int i = best_first; i < best_first + best_length; i++) observed.push_back(int'(sbk_hub::slots[i].tag.ctx));
+    window_range(observed, 64, seen_low, seen_high);
+    for (int c = 0; c < CTX; c++) begin
+      $display("[%0t] share: ctx %0d weight %0d, reference %0d to %0d slots per 64, observed %0d to %0d",
+               $time, c, weights[c], low[c], high[c], seen_low[c], seen_high[c]);
+      if (seen_low[c] < low[c] - 1 || seen_high[c] > high[c] + 1)
+        `SBK_ERROR(("share: ctx %0d weight %0d had %0d to %0d slots in a 64-slot window, its share is %0d to %0d",
+                    c, weights[c], seen_low[c], seen_high[c], low[c], high[c]));
+    end
+
+    // a turn lasts at most the context's weight while the others wait
+    run_ctx    = -1;
+    run_length = 0;
+    foreach (longest[c]) longest[c] = 0;
+    foreach (observed[i]) begin
+      if (observed[i] == run_ctx) run_length++;
+      else begin
+        run_ctx    = observed[i];
+        run_length = 1;
+      end
+      if (run_length > longest[run_ctx]) longest[run_ctx] = run_length;
+    end
+    foreach (longest[c])
+      if (longest[c] > weights[c])
+        `SBK_ERROR(("share: ctx %0d weight %0d held %0d consecutive slots with every context backlogged",
+                    c, weights[c], longest[c]));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Priority start within one slot, also during speculative frames
+  // ===========================================================================
+
+  // The last accepted slot continues the job of the slot before it, so its
+  // first frames run speculatively inside the previous bin
+  function bit speculative_now();
+    int last;
+    last = sbk_hub::slots.size() - 1;
+    if (last < 1) return 1'b0;
+    return !sbk_hub::slots[last].tag.noise && sbk_hub::slots[last].tag.bin != 0
+        && sbk_hub::slots[last].tag.ctx == sbk_hub::slots[last - 1].tag.ctx
+        && sbk_hub::slots[last].tag.job == sbk_hub::slots[last - 1].tag.job;
+  endfunction
+
+  task automatic test_priority();
+    int              urgent;
+    int              rounds;
+    int              speculative;
+    sbk_job          job;
+    bit [31:0]       unused;
+    bit [31:0]       status;
+    bit              error;
+    longint unsigned submitted;
+    int              first;
+    int              last;
+    int              slot_count;
+    int              seen;
+
+    if (!offload) $fatal(1, "priority runs in the offload build, where every context has a snapshot");
+    load_l5();
+    urgent = $urandom_range(CTX - 1, 0);
+    // weights above 1 give consecutive slots of one job, whose first frames are speculative
+    for (int c = 0; c < CTX; c++) set_setup(c, (c == urgent) ? 1 : $urandom_range(4, 2), c == urgent);
+
+    // the other contexts stay backlogged with dual jobs of several bins
+    refill_bins  = 4;
+    refill_k     = 4;
+    refill_pilot = 1'b0;
+    for (int c = 0; c < CTX; c++) begin
+      if (c == urgent) continue;
+      for (int n = 0; n < 2; n++)
+        submit_counted(short_job($sformatf("priority_c%0d_%0d", c, n), c, refill_bins, refill_k, refill_pilot));
+      refill[c] = 1'b1;
+    end
+    start_reader();
+
+    rounds      = 6;
+    speculative = 0;
+    for (int r = 0; r < rounds; r++) begin
+      job = short_job($sformatf("priority_urgent_%0d", r), urgent, 2, 2, 1'b1);
+      env.write_descriptor(urgent, job.cfg);
+
+      // even rounds right after a speculative slot command, odd rounds at random
+      if (r % 2 == 0) begin
+        seen = sbk_hub::slots.size();
+        while (!(sbk_hub::slots.size() > seen && speculative_now())) @(posedge env.sys.core_clk);
+      end else begin
+        repeat ($urandom_range(6000, 1)) @(posedge env.sys.core_clk);
+      end
+      speculative += speculative_now();
+
+      job.number       = env.next_job[urgent];
+      job.submit_cycle = sbk_hub::core_cycle;
+      env.apb.transfer(1'b1, ctx_reg(urgent, CTX_SUBMIT), 32'($urandom), unused, error, 1'b1);
+      submitted = sbk_hub::core_cycle;
+      if (error) $fatal(1, "priority: urgent submission refused with PSLVERR");
+      env.sb.expect_job(job);
+      env.next_job[urgent]++;
+      env.apb.read_ok(ctx_reg(urgent, CTX_SUBMIT_STAT), status);
+      if (status[3:0] != SUBMIT_ACCEPTED || status[15:8] != 8'(job.number))
+        `SBK_ERROR(("priority: SUBMIT_STATUS 0x%08h, expected job %0d accepted", status, job.number));
+
+      // at most one other slot between the submission and the urgent noise pass
+      while (last_slot_index(urgent, job.number) < 0
+             || sbk_hub::slots[last_slot_index(urgent, job.number)].tag.bin != job.cfg.bin_count - 1
+             || sbk_hub::slots[last_slot_index(urgent, job.number)].tag.noise)
+        @(posedge env.sys.core_clk);
+      first = first_slot_index(urgent, job.number);
+      last  = last_slot_index(urgent, job.number);
+      slot_count = slots_between(urgent, submitted, sbk_hub::slots[first].cycle, 1'b1);
+      $display("[%0t] priority: round %0d%s, urgent job %0d started %0d core cycles after its submission, %0d other slots before it",
+               $time, r, speculative_now() ? " (speculative)" : "", job.number,
+               sbk_hub::slots[first].cycle - submitted, slot_count);
+      if (!sbk_hub::slots[first].tag.noise)
+        `SBK_ERROR(("priority: urgent job %0d began with bin %0d, not its noise pass", job.number,
+                    sbk_hub::slots[first].tag.bin));
+      if (slot_count > 1)
+        `SBK_ERROR(("priority: %0d slots of other contexts were issued between the urgent submission and its first slot",
+                    slot_count));
+
+      // the urgent job keeps every slot until its last bin
+      slot_count = slots_between(urgent, sbk_hub::slots[first].cycle, sbk_hub::slots[last].cycle, 1'b1);
+      if (slot_count != 0)
+        `SBK_ERROR(("priority: %0d slots of other contexts came between the urgent job's slots", slot_count));
+      checks++;
+    end
+    if (speculative < 2)
+      `SBK_ERROR(("priority: only %0d urgent submissions arrived during speculative frames", speculative));
+    stop_reader();
+  endtask
+
+  // ===========================================================================
+  // Isolation under abort, timeout and read error
+  // ===========================================================================
+
+  task automatic test_isolation(string kind);
+    sbk_job          victim;
+    sbk_job          queued[$];
+    sbk_job          later;
+    sbk_job          job;
+    sbk_tag_t        tag;
+    int              ctx;
+    int              others[$];
+    int              other_jobs[CTX];
+    int              units;
+    int              first;
+    longint unsigned deadline;
+    longint unsigned abort_cycle;
+
+    if (kind == "axi_error" && !offload) $fatal(1, "isolation_axi_error runs in the offload build");
+    load_l5();
+    ctx = $urandom_range(CTX - 1, 0);
+    if (offload) begin
+      for (int c = 0; c < CTX; c++) if (c != ctx) others.push_back(c);
+    end else begin
+      others.push_back((ctx + 1) % CTX);
+      if ($urandom_range(1, 0)) capture_slots(ctx, others[0]);
+      else                      capture_slots(others[0], ctx);
+    end
+
+    // victim job of six dual bins, and two short jobs behind it
+    victim = short_job($sformatf("isolation_%s_victim", kind), ctx, 6, 4);
+    if (kind == "timeout") begin
+      units = 64;
+      set_timeout(ctx, units);
+      victim.end_status = STATUS_TIMEOUT;
+    end else if (kind == "abort") begin
+      victim.end_status = STATUS_ABORTED;
+    end else begin
+      victim.expect_axi_error = 1'b1;
+      victim.fail_bin         = $urandom_range(4, 1);
+      tag       = '0;
+      tag.ctx   = 2'(ctx);
+      tag.job   = 8'(env.next_job[ctx]);
+      tag.bin   = 8'(victim.fail_bin);
+      env.axi.arm_error(tag);
+    end
+    env.submit_job(victim);
+    if (kind != "timeout") begin
+      for (int n = 0; n < 2; n++) begin
+        job = short_job($sformatf("isolation_%s_queued_%0d", kind, n), ctx, 2, 2);
+        if (kind == "abort") job.end_status = STATUS_FLUSHED;
+        queued.push_back(job);
+        env.submit_job(job);
+      end
+    end
+
+    // the other contexts run two jobs each
+    foreach (others[i]) begin
+      for (int n = 0; n < 2; n++) begin
+        env.submit_job(short_job($sformatf("isolation_%s_c%0d_%0d", kind, others[i], n), others[i], 4, 4));
+        other_jobs[others[i]]++;
+      end
+    end
+    start_reader();
+
+    if (kind == "abort") begin
+      while (sbk_scoreboard::committed_bins(victim) == 0) @(posedge env.sys.core_clk);
+      repeat ($urandom_range(3000, 0)) @(posedge env.sys.core_clk);
+      abort_context(ctx, abort_cycle);
+    end
+    stop_reader();
+
+    // the victim's context goes on after the event
+    if (kind == "timeout") set_timeout(ctx, 0);
+    later = short_job($sformatf("isolation_%s_after", kind), ctx, 2, 2);
+    env.submit_job(later);
+    env.wait_records(1);
+
+    foreach (others[i])
+      if (matched_records(others[i]) != other_jobs[others[i]])
+        `SBK_ERROR(("isolation_%s: ctx %0d has %0d records equal to its solo run, expected %0d", kind,
+                    others[i], matched_records(others[i]), other_jobs[others[i]]));
+    if (!victim.matched) `SBK_ERROR(("isolation_%s: the victim's record differs from the model", kind));
+    foreach (queued[i])
+      if (!queued[i].matched) `SBK_ERROR(("isolation_%s: queued job %0d record differs", kind, queued[i].number));
+    if (!later.matched) `SBK_ERROR(("isolation_%s: the job after the event differs from the model", kind));
+
+    // a timeout counts from the job's first slot
+    if (kind == "timeout") begin
+      first    = first_slot_index(ctx, victim.number);
+      deadline = sbk_hub::slots[first].cycle + 64'(TIMEOUT_UNIT) * 64'(units);
+      if (victim.record_cycle <= deadline)
+        `SBK_ERROR(("isolation_timeout: record read at core cycle %0d, before the deadline %0d",
+                    victim.record_cycle, deadline));
+      foreach (sbk_hub::slots[i])
+        if (sbk_hub::slots[i].tag.ctx == 2'(ctx) && sbk_hub::slots[i].tag.job == 8'(victim.number)
+            && sbk_hub::slots[i].cycle > deadline + 16)
+          `SBK_ERROR(("isolation_timeout: bin %0d issued %0d core cycles after the deadline",
+                      sbk_hub::slots[i].tag.bin, sbk_hub::slots[i].cycle - deadline));
+      foreach (sbk_hub::bin_events[i])
+        if (sbk_hub::bin_events[i].tag.ctx == 2'(ctx) && sbk_hub::bin_events[i].tag.job == 8'(victim.number)
+            && sbk_hub::bin_events[i].commit && sbk_hub::bin_events[i].cycle > deadline + 16)
+          `SBK_ERROR(("isolation_timeout: bin %0d committed %0d core cycles after the deadline",
+                      sbk_hub::bin_events[i].tag.bin, sbk_hub::bin_events[i].cycle - deadline));
+      $display("[%0t] isolation_timeout: first slot at %0d, deadline %0d, %0d bins committed", $time,
+               sbk_hub::slots[first].cycle, deadline, victim.fail_bin);
+    end
+    if (kind == "axi_error" && !env.axi.injected)
+      `SBK_ERROR(("isolation_axi_error: no burst of bin %0d was read, so no error was injected", victim.fail_bin));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Abort while the combiner buffer fills, then another context completes
+  // ===========================================================================
+
+  task automatic test_abort_combiner();
+    sbk_job          victim;
+    sbk_job          other;
+    int              ctx;
+    int              other_ctx;
+    int              delay;
+    int              headers;
+    longint unsigned abort_cycle;
+
+    if (!offload) $fatal(1, "abort_combiner runs in the offload build");
+    load_l5();
+    ctx       = $urandom_range(CTX - 1, 0);
+    other_ctx = (ctx + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    start_reader();
+    for (int round = 0; round < 3; round++) begin
+      victim = short_job($sformatf("abort_combiner_victim_%0d", round), ctx, 3, 10);
+      victim.end_status = STATUS_ABORTED;
+      other  = short_job($sformatf("abort_combiner_other_%0d", round), other_ctx, 2, 4);
+      env.submit_job(victim);
+      env.submit_job(other);
+
+      // abort after the combiner took a bin header of the victim
+      headers = 0;
+      while (headers == 0) begin
+        @(posedge env.sys.core_clk);
+        foreach (sbk_hub::plane_headers[i])
+          headers += (sbk_hub::plane_headers[i].tag.ctx == 2'(ctx) && sbk_hub::plane_headers[i].tag.job == 8'(victim.number)
+                      && !sbk_hub::plane_headers[i].tag.noise);
+      end
+      delay = $urandom_range(2 * FRAME_CYCLES, 0);
+      repeat (delay) @(posedge env.sys.core_clk);
+      abort_context(ctx, abort_cycle);
+      $display("[%0t] abort_combiner: round %0d aborted %0d core cycles after the bin header", $time, round, delay);
+      while (env.sb.outstanding() != 0) @(posedge env.sys.core_clk);
+      if (!other.matched) `SBK_ERROR(("abort_combiner: round %0d, the other context's record differs", round));
+      checks++;
+    end
+    stop_reader();
+
+    // both contexts run on
+    victim = short_job("abort_combiner_victim_after", ctx, 2, 4);
+    other  = short_job("abort_combiner_other_after", other_ctx, 2, 4);
+    env.submit_job(victim);
+    env.submit_job(other);
+    env.wait_records(2);
+  endtask
+
+  // ===========================================================================
+  // Overflow retry in one context, the others untouched
+  // ===========================================================================
+
+  task automatic test_overflow_isolation();
+    sbk_job job;
+    sbk_job others[$];
+    int     retried_slots;
+
+    if (!offload) $fatal(1, "overflow_isolation runs in the offload build");
+    load_l5();
+    job = interferer_job("overflow_isolation", 4, LOG2_W_MIN, 4, 2.5);
+    env.submit_job(job);
+    for (int c = 0; c < CTX; c++) begin
+      if (c == job.ctx) continue;
+      others.push_back(short_job($sformatf("overflow_isolation_c%0d", c), c, 3, 4));
+      env.submit_job(others[$]);
+    end
+    env.wait_records(CTX);
+
+    // the model's bins again for the retry order, after the other records
+    env.sb.predict(job, job.got);
+    check_retry_order(job);
+    if (job.got[0][31:24] == 0) `SBK_ERROR(("overflow_isolation: the interfered record counts no retry"));
+
+    // retried slots run with the safe schedule, and only in the interfered context
+    retried_slots = 0;
+    foreach (sbk_hub::slots[i]) begin
+      if (!sbk_hub::slots[i].safe) continue;
+      if (sbk_hub::slots[i].tag.ctx != 2'(job.ctx))
+        `SBK_ERROR(("overflow_isolation: ctx %0d ran bin %0d with the safe schedule", sbk_hub::slots[i].tag.ctx,
+                    sbk_hub::slots[i].tag.bin));
+      else retried_slots++;
+    end
+    if (retried_slots != int'(job.got[0][31:24]))
+      `SBK_ERROR(("overflow_isolation: %0d safe slots, the record counts %0d retries", retried_slots,
+                  job.got[0][31:24]));
+    foreach (others[i])
+      if (!others[i].matched || others[i].got[0][31:24] != 0)
+        `SBK_ERROR(("overflow_isolation: ctx %0d record differs or counts retries", others[i].ctx));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Receiver slots raced by a joined capture and by jobs of other contexts
+  // ===========================================================================
+
+  task automatic test_slot_race();
+    sbk_job_cfg      cfg;
+    sbk_job          job;
+    sbk_job          joined;
+    longint unsigned count_at_write;
+    longint unsigned first;
+    longint          signal_base;
+    bit [31:0]       value;
+    int              owner;
+    int              rival;
+    int              state;
+    int              width;
+
+    if (offload) $fatal(1, "slot_race runs in the receiver build");
+    load_l5();
+    owner = $urandom_range(CTX - 1, 0);
+    rival = (owner + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    cfg       = l5_dual_cfg(4, LOG2_W_MIN, 2, -500.0);
+    fe_signal = l5_signal(cfg, 1, default_cn0());
+    env.fe.source = fe_signal;
+    env.wait_linked(100000);
+
+    // owner captures slot 1 and queues a job on it
+    env.capture_slot(owner, 1, 1'b0, slot_first[1]);
+    slot_owner[1] = owner;
+    slot_owner[0] = -1;
+    job = short_job("slot_race_owner", owner, 3, 4);
+    env.submit_job(job);
+
+    // the rival's joined capture and jobs on slots it does not hold are refused
+    env.capture_write(rival, 2'b11, 1'b1, 1'b1, count_at_write);
+    slot_state_is(0, SLOT_FREE, "after a refused joined capture");
+    slot_state_is(1, SLOT_VALID, "after a refused joined capture");
+    cfg = job.cfg.copy(); cfg.source = SOURCE_SLOT1;  refuse(rival, cfg, SUBMIT_BAD_SOURCE);
+    cfg = job.cfg.copy(); cfg.source = SOURCE_SLOT0;  refuse(rival, cfg, SUBMIT_BAD_SOURCE);
+    cfg = job.cfg.copy(); cfg.source = SOURCE_JOINED; refuse(rival, cfg, SUBMIT_BAD_SOURCE);
+    env.release_slots(rival, 2'b10, 1'b1);
+
+    // a slot outside the owner's partition is refused too
+    env.apb.write_ok(ctx_reg(owner, CTX_SLOT_PART), 32'h1);
+    cfg = job.cfg.copy(); cfg.source = SOURCE_SLOT1;  refuse(owner, cfg, SUBMIT_BAD_PARTITION);
+    env.apb.write_ok(ctx_reg(owner, CTX_SLOT_PART), 32'h3);
+    env.wait_records(1);
+    env.release_slots(owner, 2'b10, 1'b0);
+
+    // the rival's joined capture, raced by the former owner's submissions
+    env.capture_write(rival, 2'b11, 1'b0, 1'b1, count_at_write);
+    cfg = job.cfg.copy(); cfg.source = SOURCE_SLOT1;  refuse(owner, cfg, SUBMIT_BAD_SOURCE);
+    cfg = job.cfg.copy(); cfg.source = SOURCE_SLOT0;  refuse(owner, cfg, SUBMIT_BAD_SOURCE);
+    cfg = job.cfg.copy(); cfg.source = SOURCE_JOINED; refuse(rival, cfg, SUBMIT_BAD_SOURCE);
+    env.capture_write(owner, 2'b10, 1'b1, 1'b0, count_at_write);
+    env.wait_slot_state(1, SLOT_VALID, 64'd8 * SLOT_SAMPLES * 32);
+    env.apb.read_ok(REG_SLOT0_FIRST, value);
+    first = value;
+
+    // a pilot job of 20 blocks over both slots of the rival
+    cfg = new();
+    if (!cfg.randomize() with { bin_count == 2; log2_w == LOG2_W_MIN; })
+      $fatal(1, "job configuration does not randomize");
+    cfg.mode      = MODE_PILOT;
+    cfg.channel   = 1'b1;
+    cfg.k         = 5'd20;
+    cfg.data_set  = SET_L5_DATA;
+    cfg.pilot_set = SET_L5_PILOT;
+    cfg.noise_set = SET_NOISE;
+    cfg.source    = SOURCE_JOINED;
+    cfg.length    = 20'(2 * SLOT_SAMPLES);
+    cfg.plan_bins(-600.0, 25.0);
+    joined = env.new_job("slot_race_joined", rival, cfg);
+    env.slot_snapshot(joined, first, 2 * SLOT_SAMPLES, signal_base);
+    env.set_truth(joined, fe_signal, signal_base, 0);
+    joined.truth.valid = 1'b0;
+    width  = 1 << cfg.log2_w;
+    cfg.w0 = 14'((joined.truth.phase - $urandom_range(width - 3, 2) + NP) % NP);
+    env.submit_job(joined);
+    env.release_slots(rival, 2'b01, 1'b1);
+    env.wait_records(1);
+    env.release_slots(rival, 2'b11, 1'b0);
+    slot_state_is(0, SLOT_FREE, "after the joined release");
+    slot_state_is(1, SLOT_FREE, "after the joined release");
+  endtask
+
+  // ===========================================================================
+  // Read error on the first burst of a bin while every context is busy
+  // ===========================================================================
+
+  task automatic test_axi_error_busy();
+    sbk_job   victim;
+    sbk_tag_t tag;
+    int       ctx;
+
+    if (!offload) $fatal(1, "axi_error_busy runs in the offload build");
+    load_l5();
+    env.axi.min_latency = $urandom_range(300, 1);
+    env.axi.max_latency = 600;
+    ctx    = $urandom_range(CTX - 1, 0);
+    victim = short_job("axi_error_busy_victim", ctx, 4, 4);
+    victim.expect_axi_error = 1'b1;
+    victim.fail_bin         = $urandom_range(3, 0);
+    tag     = '0;
+    tag.ctx = 2'(ctx);
+    tag.job = 8'(env.next_job[ctx]);
+    tag.bin = 8'(victim.fail_bin);
+    env.axi.arm_error(tag);
+    env.submit_job(victim);
+    for (int c = 0; c < CTX; c++)
+      if (c != ctx) env.submit_job(short_job($sformatf("axi_error_busy_c%0d", c), c, 3, 4));
+    env.wait_records(CTX);
+    if (!env.axi.injected)
+      `SBK_ERROR(("axi_error_busy: no burst of bin %0d was read, so no error was injected", victim.fail_bin));
+    for (int c = 0; c < CTX; c++)
+      if (matched_records(c) != 1) `SBK_ERROR(("axi_error_busy: ctx %0d record differs from the model", c));
+    checks++;
+  endtask
