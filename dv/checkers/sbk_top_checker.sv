@@ -224,13 +224,13 @@ module sbk_top_checker
       else outstanding <= outstanding + int'(arvalid && arready) - int'(rvalid && rready && rlast);
     end
 
-    // No read is issued while bursts from before the reset may drain
+    // No read or ring write is issued while transfers from before the reset may drain
     always_ff @(posedge core_clk) begin
       if (!core_rst_n) drain_cycles <= 0;
       else if (drain_cycles < 4096) drain_cycles <= drain_cycles + 1;
     end
 
-    a_drain_no_read:  assert property (p_when(drain_cycles < 4096, !arvalid))
+    a_drain_no_read:  assert property (p_when(drain_cycles < 4096, !arvalid && !awvalid))
                       else sbk_tb_pkg::sbk_hub::fail("sbk_top_checker: a_drain_no_read failed");
   end
 

@@ -73,6 +73,9 @@ class sbk_test_runner;
       "exponent_change": test_exponent_change();
       "reset_outstanding": test_reset_outstanding();
       "short_k":         test_short_k();
+      "regs_map":        test_regs_map();
+      "regs_rings":      test_regs_rings();
+      "regs_ring_error": test_regs_ring_error();
       "share":           test_share();
       "priority":        test_priority();
       "isolation_abort": test_isolation("abort");
@@ -785,7 +788,7 @@ class sbk_test_runner;
     job.truth.valid = 1'b0;
 
     // one fault at a time, in the order of the status table
-    cfg = good.copy(); cfg.mode = 3'd2;                             refuse(0, cfg, SUBMIT_BAD_MODE);
+    cfg = good.copy(); cfg.mode = 3'd5;                             refuse(0, cfg, SUBMIT_BAD_MODE);
     cfg = good.copy(); cfg.mode = 3'd7;                             refuse(0, cfg, SUBMIT_BAD_MODE);
     cfg = good.copy(); cfg.k = 5'd0;                                refuse(0, cfg, SUBMIT_BAD_K);
     cfg = good.copy(); cfg.k = 5'd11;                               refuse(0, cfg, SUBMIT_BAD_K);
@@ -804,7 +807,7 @@ class sbk_test_runner;
     refuse(0, cfg, SUBMIT_BAD_RATE);
 
     // the first failing check is reported
-    cfg = good.copy(); cfg.mode = 3'd3; cfg.k = 5'd0; cfg.bin_count = 0; refuse(0, cfg, SUBMIT_BAD_MODE);
+    cfg = good.copy(); cfg.mode = 3'd6; cfg.k = 5'd0; cfg.bin_count = 0; refuse(0, cfg, SUBMIT_BAD_MODE);
     cfg = good.copy(); cfg.log2_w = 4'd2; cfg.bin_count = 8'd0;          refuse(0, cfg, SUBMIT_BAD_WINDOW);
 
     // snapshot source
@@ -1314,6 +1317,11 @@ class sbk_test_runner;
     checks++;
     env.wait_records(1);
   endtask
+
+  // ===========================================================================
+  // Scheduling, register, ring and interrupt tests
+  // ===========================================================================
+
 `include "sbk_tb_tests_sched.svh"
 `include "sbk_tb_tests_regs.svh"
 endclass

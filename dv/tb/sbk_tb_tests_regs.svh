@@ -1,6 +1,305 @@
 // =============================================================================
-// sbk_tb_tests_regs.svh : register, ring, interrupt and reset tests
+// sbk_tb_tests_regs.svh : register, ring, interrupt and header tests
 // =============================================================================
+
+  // Included inside sbk_test_runner. Expected values are the reset values,
+  // field widths and rules of the register specification, and ring entries
+  // are compared with the model's record words.
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  task automatic regs_expect(bit [15:0] address, bit [31:0] expected, string what);
+    bit [31:0] value;
+    env.apb.read_ok(address, value);
+    checks++;
+    if (value !== expected)
+      `SBK_ERROR(("%s at 0x%04h reads 0x%08h, expected 0x%08h", what, address, value, expected));
+  endtask
+
+  // Writes all ones, then zero, and reads back the implemented bits
+  task automatic regs_field(bit [15:0] address, bit [31:0] reset_value, bit [31:0] mask,
+                            string what);
+    regs_expect(address, reset_value, {what, " after reset"});
+    env.apb.write_ok(address, 32'hFFFF_FFFF);
+    regs_expect(address, mask, {what, " after writing ones"});
+    env.apb.write_ok(address, 32'h0);
+    regs_expect(address, 32'h0, {what, " after writing zero"});
+    env.apb.write_ok(address, reset_value);
+  endtask
+
+  task automatic regs_read_only(bit [15:0] address, bit [31:0] value, string what);
+    regs_expect(address, value, what);
+    env.apb.write_ok(address, 32'hFFFF_FFFF);
+    regs_expect(address, value, {what, " after a write"});
+  endtask
+
+  // Reads record 'head - 1' of the context through the ring window once
+  // RING_HEAD shows it, and checks it against the model and the record bus
+  task automatic regs_take_record(int ctx, int head, output sbk_job job);
+    bit [31:0]       words[RECORD_WORDS];
+    bit [31:0]       value;
+    longint unsigned begin_cycle;
+    int              entry;
+    begin_cycle = sbk_hub::core_cycle;
+    do begin
+      env.apb.read_ok(env.rings.block(ctx) + CTX_RING_HEAD, value);
+      if (sbk_hub::core_cycle - begin_cycle > env.record_limit)
+        $fatal(1, "%s: ctx %0d RING_HEAD stays at %0d, expected %0d", name, ctx, value, head);
+    end while (value !== 32'(head));
+
+    entry = (head - 1) % env.rings.entries(ctx);
+    for (int w = 0; w < RECORD_WORDS; w++)
+      env.apb.read_ok(RING_WINDOW + RING_CTX_STRIDE * 16'(ctx) + 16'(128 * entry + 4 * w), words[w]);
+    void'(env.sb.check_words(ctx, words, sbk_hub::core_cycle, job));
+    env.cross_check_bus(ctx, words);
+    if (job == null) $fatal(1, "%s: ctx %0d ring entry %0d was not expected", name, ctx, entry);
+    env.sb.drop_results(job);
+  endtask
+
+  task automatic regs_expect_irq(int ctx, bit status, bit pin, string when);
+    bit [31:0] value;
+    repeat (2) @(posedge env.sys.core_clk);
+    env.apb.read_ok(REG_IRQ_STATUS, value);
+    checks++;
+    if (value[ctx] !== status)
+      `SBK_ERROR(("IRQ_STATUS bit %0d is %b %s, expected %b", ctx, value[ctx], when, status));
+    if (env.sys.irq[ctx] !== pin)
+      `SBK_ERROR(("irq[%0d] is %b %s, expected %b", ctx, env.sys.irq[ctx], when, pin));
+  endtask
+
+  // ===========================================================================
+  // Register map after reset
+  // ===========================================================================
+
+  task automatic test_regs_map();
+    bit [15:0] block;
+
+    // the bring-up has set the rings up, so a core reset returns the map first
+    env.core_reset(16);
+    repeat (2) @(posedge env.sys.core_clk);
+    regs_read_only(REG_VERSION, 32'h0000_0100, "VERSION");
+    regs_read_only(REG_STATUS, 32'h0, "STATUS");
+    regs_expect(REG_CONTROL, 32'h0000_0100, "CONTROL after reset");
+    env.apb.write_ok(REG_CONTROL, 32'hFFFF_FFFF);
+    regs_expect(REG_CONTROL, 32'h0000_0100, "CONTROL after writing ones");
+    env.apb.write_ok(REG_CONTROL, 32'h0);
+    regs_expect(REG_CONTROL, 32'h0, "CONTROL after writing zero");
+    env.apb.write_ok(REG_CONTROL, 32'h0000_0100);
+    regs_expect(16'h0FFC, 32'h0, "unmapped word");
+
+    for (int c = 0; c < CTX; c++) begin
+      block = env.rings.block(c);
+      regs_field(block + CTX_SETUP, 32'h0000_0001, 32'h0000_010F, "SETUP");
+      regs_field(block + CTX_TIMEOUT, 32'h0, 32'h00FF_FFFF, "TIMEOUT");
+      regs_field(block + CTX_CODE_PART, 32'h0000_FFFF, 32'h0000_FFFF, "CODE_PART");
+      regs_field(block + CTX_SLOT_PART, 32'h0000_0003, 32'h0000_0003, "SLOT_PART");
+      regs_field(block + CTX_WINDOW_FIRST, 32'h0, 32'h0FFF_FFFF, "WINDOW_FIRST");
+      regs_field(block + CTX_WINDOW_LAST, 32'h0FFF_FFFF, 32'h0FFF_FFFF, "WINDOW_LAST");
+      regs_field(block + CTX_RING_BASE_LO, 32'h0, 32'hFFFF_FF80, "RING_BASE_LO");
+      regs_field(block + CTX_RING_BASE_HI, 32'h0, 32'h0000_00FF, "RING_BASE_HI");
+      regs_field(block + CTX_RING_SIZE, 32'h0, 32'h0000_000F, "RING_SIZE");
+      regs_field(block + CTX_RING_TAIL, 32'h0, 32'h0000_FFFF, "RING_TAIL");
+      regs_read_only(block + CTX_RING_HEAD, 32'h0, "RING_HEAD");
+      regs_read_only(block + CTX_RING_ERROR, 32'h0, "RING_ERROR");
+      regs_read_only(block + CTX_QUEUE, 32'h0, "QUEUE");
+      regs_read_only(block + CTX_RECORD_COUNT, 32'h0, "RECORD_COUNT");
+      regs_read_only(block + CTX_SLOT_COUNT, 32'h0, "SLOT_COUNT");
+      regs_read_only(block + CTX_BIN_COUNT, 32'h0, "BIN_COUNT");
+      regs_read_only(block + CTX_HYPOTHESES, 32'h0, "HYPOTHESES");
+      regs_read_only(block + CTX_ACCESSES, 32'h0, "ACCESSES");
+    end
+    regs_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
+    env.software_setup();
+  endtask
+
+  // ===========================================================================
+  // Receiver rings: wrap, interrupt masking and clearing, counters
+  // ===========================================================================
+
+  task automatic test_regs_rings();
+    localparam int JOBS = 3;
+    sbk_job_cfg      base_cfg;
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    int              ctx;
+    longint unsigned first;
+    bit [31:0]       sums[4];
+    int              slots;
+    bit [15:0]       block;
+
+    if (offload) $fatal(1, "regs_rings reads the on-chip rings of the receiver build");
+    ctx   = $urandom_range(CTX - 1, 0);
+    block = env.rings.block(ctx);
+    base_cfg = l5_dual_cfg(4, LOG2_W_MIN, 1, -2000.0 + real'($urandom_range(4000, 0)));
+    signal   = l5_signal(base_cfg, 0, default_cn0());
+    load_l5();
+    env.fe.source = signal;
+    env.wait_linked(100000);
+    env.capture_slot(ctx, 0, 1'b0, first);
+
+    // two entries, so the third record wraps onto entry 0
+    env.rings.setup(ctx, 40'h0, 1);
+    env.rings.reading[ctx] = 1'b0;
+    sums  = '{default: 0};
+    slots = 0;
+
+    for (int n = 0; n < JOBS; n++) begin
+      cfg = base_cfg.copy();
+      cfg.start = 20'($urandom_range(12, 1));
+      job = receiver_job($sformatf("regs_rings_%0d", n), ctx, cfg, signal, 0, 0, first);
+      env.apb.write_ok(REG_IRQ_ENABLE, n == 1 ? 32'h0 : 32'hF);
+      env.submit_job(job);
+      regs_take_record(ctx, n + 1, job);
+
+      sums[0] += job.expected[1][7:0];
+      sums[1] += job.expected[5];
+      sums[2] += job.expected[6];
+      slots   += 1 + int'(job.expected[1][7:0]) + int'(job.expected[0][31:24]);
+
+      if (n == 1) begin
+        // masked by IRQ_ENABLE, then by the master enable of CONTROL
+        regs_expect_irq(ctx, 1'b1, 1'b0, "with its enable clear");
+        env.apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+        regs_expect_irq(ctx, 1'b1, 1'b1, "once enabled");
+        env.apb.write_ok(REG_CONTROL, 32'h0);
+        regs_expect_irq(ctx, 1'b1, 1'b0, "with the master enable clear");
+        env.apb.write_ok(REG_CONTROL, 32'h0000_0100);
+        regs_expect_irq(ctx, 1'b1, 1'b1, "with the master enable set again");
+      end else begin
+        regs_expect_irq(ctx, 1'b1, 1'b1, "after its record");
+      end
+
+      // writing zero clears nothing, writing one clears the bit
+      env.apb.write_ok(REG_IRQ_STATUS, 32'h0);
+      regs_expect_irq(ctx, 1'b1, 1'b1, "after a write of zero");
+      env.apb.write_ok(REG_IRQ_STATUS, 32'(1 << ctx));
+      regs_expect_irq(ctx, 1'b0, 1'b0, "after its write-one-to-clear");
+
+      regs_expect(block + CTX_RING_HEAD, 32'(n + 1), "RING_HEAD");
+      env.apb.write_ok(block + CTX_RING_TAIL, 32'(n + 1));
+      env.rings.head[ctx] = 16'(n + 1);
+      env.rings.tail[ctx] = 16'(n + 1);
+      regs_expect(REG_STATUS, 32'h0, "STATUS with the ring read");
+    end
+
+    regs_expect(block + CTX_RECORD_COUNT, 32'(JOBS), "RECORD_COUNT");
+    regs_expect(block + CTX_BIN_COUNT, sums[0], "BIN_COUNT");
+    regs_expect(block + CTX_HYPOTHESES, sums[1], "HYPOTHESES");
+    regs_expect(block + CTX_ACCESSES, sums[2], "ACCESSES");
+    regs_expect(block + CTX_SLOT_COUNT, 32'(slots), "SLOT_COUNT");
+    regs_expect(block + CTX_RING_ERROR, 32'h0, "RING_ERROR");
+
+    // the counters of the other contexts stay at zero
+    for (int c = 0; c < CTX; c++) begin
+      if (c == ctx) continue;
+      regs_expect(env.rings.block(c) + CTX_RECORD_COUNT, 32'h0, "another context's RECORD_COUNT");
+      regs_expect(env.rings.block(c) + CTX_SLOT_COUNT, 32'h0, "another context's SLOT_COUNT");
+      regs_expect(env.rings.block(c) + CTX_RING_HEAD, 32'h0, "another context's RING_HEAD");
+    end
+
+    // counter clear of CONTROL touches only the named context
+    env.apb.write_ok(REG_CONTROL, 32'h0000_0100 | 32'(1 << ctx));
+    regs_expect(REG_CONTROL, 32'h0000_0100, "CONTROL after a counter clear");
+    regs_expect(block + CTX_RECORD_COUNT, 32'h0, "RECORD_COUNT after its clear");
+    regs_expect(block + CTX_SLOT_COUNT, 32'h0, "SLOT_COUNT after its clear");
+    regs_expect(block + CTX_BIN_COUNT, 32'h0, "BIN_COUNT after its clear");
+    regs_expect(block + CTX_HYPOTHESES, 32'h0, "HYPOTHESES after its clear");
+    regs_expect(block + CTX_ACCESSES, 32'h0, "ACCESSES after its clear");
+    regs_expect(block + CTX_RING_HEAD, 32'(JOBS), "RING_HEAD after a counter clear");
+    env.rings.reading[ctx] = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Offload ring write error
+  // ===========================================================================
+
+  task automatic test_regs_ring_error();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    sbk_job     lost;
+    int         ctx;
+    bit [15:0]  block;
+    bit [15:0]  head;
+    bit [31:0]  value;
+    bit [31:0]  words[RECORD_WORDS];
+    int         polls;
+
+    if (!offload) $fatal(1, "regs_ring_error writes the rings over AXI in the offload build");
+    ctx   = $urandom_range(CTX - 1, 0);
+    block = env.rings.block(ctx);
+    load_l5();
+    env.rings.read_head(ctx, head);
+    env.axi.arm_write_error(env.rings.base[ctx],
+                            env.rings.base[ctx] + 40'(RING_RECORD_BYTES * env.rings.entries(ctx) - 1));
+
+    // the first record's write fails
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 1, -2000.0 + real'($urandom_range(4000, 0)));
+    signal = l5_signal(cfg, 0, default_cn0());
+    lost   = offload_job("regs_ring_error_0", ctx, cfg, signal, 0, phase_in_window(cfg, 0),
+                         $urandom_range(199, 0));
+    env.submit_job(lost);
+    polls = 0;
+    do begin
+      repeat (64) @(posedge env.sys.core_clk);
+      env.apb.read_ok(block + CTX_RING_ERROR, value);
+      polls++;
+      if (polls > 100000) $fatal(1, "regs_ring_error: RING_ERROR stays 0x%08h", value);
+    end while (!value[0]);
+
+    checks++;
+    if (value !== {16'h0, 8'(lost.number), 8'h01})
+      `SBK_ERROR(("ctx %0d RING_ERROR 0x%08h, expected job %0d and the failed bit", ctx, value,
+                  lost.number));
+    regs_expect(block + CTX_RING_HEAD, 32'(head), "RING_HEAD after a failed ring write");
+    regs_expect(block + CTX_RECORD_COUNT, 32'h1, "RECORD_COUNT after a failed ring write");
+    env.apb.read_ok(block + CTX_QUEUE, value);
+    checks++;
+    if (value[5] !== 1'b1 || value[2:0] !== 3'd0)
+      `SBK_ERROR(("ctx %0d QUEUE 0x%08h after a failed ring write, expected held and no entry", ctx,
+                  value));
+    env.apb.read_ok(REG_STATUS, value);
+    checks++;
+    if (value[8+ctx] !== 1'b1) `SBK_ERROR(("STATUS 0x%08h lacks the held bit of ctx %0d", value, ctx));
+    regs_expect_irq(ctx, 1'b1, 1'b1, "after a failed ring write");
+
+    // the lost record is still checked, from its copy on the record bus
+    foreach (sbk_hub::records[i]) begin
+      if (sbk_hub::records[i].ctx != 2'(ctx)) continue;
+      sbk_scoreboard::record_words(sbk_hub::records[i], words);
+      break;
+    end
+    void'(env.sb.check_words(ctx, words, sbk_hub::core_cycle, job));
+    if (job != lost) `SBK_ERROR(("regs_ring_error: the lost record is not the failed job's"));
+    void'(env.drop_bus_record(ctx));
+    env.sb.drop_results(lost);
+    env.lost_records[ctx]++;
+
+    env.apb.write_ok(REG_IRQ_STATUS, 32'(1 << ctx));
+    env.apb.write_ok(block + CTX_RING_ERROR, 32'h0);
+    env.apb.read_ok(block + CTX_RING_ERROR, value);
+    checks++;
+    if (value[0] !== 1'b1) `SBK_ERROR(("RING_ERROR cleared by a write of zero"));
+    env.apb.write_ok(block + CTX_RING_ERROR, 32'h1);
+    regs_expect(block + CTX_RING_ERROR, 32'h0, "RING_ERROR after its write-one-to-clear");
+    env.apb.read_ok(block + CTX_QUEUE, value);
+    checks++;
+    if (value[5] !== 1'b0) `SBK_ERROR(("ctx %0d QUEUE 0x%08h still held after RING_ERROR cleared", ctx,
+                                       value));
+
+    // the next record lands on the entry of the lost one
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 1, -2000.0 + real'($urandom_range(4000, 0)));
+    signal = l5_signal(cfg, 0, default_cn0());
+    job    = offload_job("regs_ring_error_1", ctx, cfg, signal, 0, phase_in_window(cfg, 0),
+                         $urandom_range(199, 0));
+    env.submit_job(job);
+    env.wait_records(1);
+    regs_expect(block + CTX_RING_HEAD, 32'(head + 1), "RING_HEAD after the next record");
+    regs_expect(block + CTX_RECORD_COUNT, 32'h2, "RECORD_COUNT after the next record");
+  endtask
 
   // ===========================================================================
   // Register map of the specification
@@ -56,11 +355,13 @@
     add_reg("CODE_DATA",     'h010,  0,   ACCESS_WO,  0,      '0,            '0);
     add_reg("IRQ_STATUS",    'h014,  0,   ACCESS_W1C, 1,      '0,            '0);
     add_reg("IRQ_ENABLE",    'h018,  0,   ACCESS_RW,  1,      '0,            32'h0000_000F);
+    add_reg("VERSION",       'h01C,  0,   ACCESS_RO,  1,      32'h0000_0100, '0);
     add_reg("CAPTURE",       'h020,  0,   ACCESS_WO,  0,      '0,            '0);
     add_reg("SLOT_STATUS",   'h024,  0,   ACCESS_RO,  offload, '0,           '0);
     add_reg("SLOT0_FIRST",   'h028,  0,   ACCESS_RO,  offload, '0,           '0);
     add_reg("SLOT1_FIRST",   'h02C,  0,   ACCESS_RO,  offload, '0,           '0);
     add_reg("DROPPED",       'h030,  0,   ACCESS_RO,  offload, '0,           '0);
+    add_reg("CONTROL",       'h040,  0,   ACCESS_RW,  1,      32'h0000_0100, 32'h0000_0100);
     for (int w = 0; w < DESC_WORDS; w++)
       add_reg($sformatf("DESC%0d", w), 16'(4 * w), 1, ACCESS_RW, 0, '0, 32'hFFFF_FFFF);
     add_reg("SUBMIT",        'h040,  1,   ACCESS_WO,  0,      '0,            '0);
@@ -74,11 +375,11 @@
     add_reg("SLOT_PART",     'h060,  1,   ACCESS_RW,  1,      32'h3,         32'h0000_0003);
     add_reg("WINDOW_FIRST",  'h064,  1,   ACCESS_RW,  1,      '0,            32'h0FFF_FFFF);
     add_reg("WINDOW_LAST",   'h068,  1,   ACCESS_RW,  1,      32'h0FFF_FFFF, 32'h0FFF_FFFF);
-    add_reg("RING_BASE_LO",  'h06C,  1,   ACCESS_RW,  0,      '0,            32'hFFFF_FF80);
-    add_reg("RING_BASE_HI",  'h070,  1,   ACCESS_RW,  0,      '0,            32'h0000_00FF);
-    add_reg("RING_SIZE",     'h074,  1,   ACCESS_RW,  0,      '0,            32'h0000_000F);
+    add_reg("RING_BASE_LO",  'h06C,  1,   ACCESS_RW,  1,      '0,            32'hFFFF_FF80);
+    add_reg("RING_BASE_HI",  'h070,  1,   ACCESS_RW,  1,      '0,            32'h0000_00FF);
+    add_reg("RING_SIZE",     'h074,  1,   ACCESS_RW,  1,      '0,            32'h0000_000F);
     add_reg("RING_HEAD",     'h078,  1,   ACCESS_RO,  1,      '0,            '0);
-    add_reg("RING_TAIL",     'h07C,  1,   ACCESS_RW,  0,      '0,            32'h0000_FFFF);
+    add_reg("RING_TAIL",     'h07C,  1,   ACCESS_RW,  1,      '0,            32'h0000_FFFF);
     add_reg("RING_ERROR",    'h080,  1,   ACCESS_W1C, 1,      '0,            '0);
     add_reg("SLOT_COUNT",    'h084,  1,   ACCESS_RO,  1,      '0,            '0);
     add_reg("BIN_COUNT",     'h088,  1,   ACCESS_RO,  1,      '0,            '0);
@@ -162,7 +463,7 @@
     env.software_setup();
   endtask
 
-  bit [15:0] unmapped_addresses[$] = '{16'h001C, 16'h0034, 16'h00FC, 16'h0194, 16'h01FC, 16'h04F8, 16'h0500,
+  bit [15:0] unmapped_addresses[$] = '{16'h0034, 16'h00FC, 16'h0194, 16'h01FC, 16'h04F8, 16'h0500,
                                        16'h0FFC, 16'h2000, 16'hFFFC};
 
   task automatic test_reg_map();
@@ -176,36 +477,58 @@
 
 `ifdef SBK_REG_HEADER
   task automatic test_reg_header();
-    int offset;
+    int        offset;
+    bit [39:0] address;
+    bit [31:0] high;
+    bit [31:0] low;
     make_reg_map();
+
+    // offsets and writable fields
     foreach (reg_map[i]) begin
-      if (!reg_map[i].per_ctx) begin
-        offset = sbk_header_global(reg_map[i].name);
-      end else begin
-        offset = sbk_header_context(reg_map[i].name);
-      end
+      offset = reg_map[i].per_ctx ? sbk_header_context(reg_map[i].name) : sbk_header_global(reg_map[i].name);
       if (offset != int'(reg_map[i].offset))
         `SBK_ERROR(("header: %s at 0x%03h, the map has 0x%03h", reg_map[i].name, offset, reg_map[i].offset));
-      if (sbk_header_access(reg_map[i].name) != int'(reg_map[i].access))
-        `SBK_ERROR(("header: %s has access type %0d, the map has %s", reg_map[i].name,
-                    sbk_header_access(reg_map[i].name), reg_map[i].access.name()));
-      if (reg_map[i].has_reset && reg_map[i].name != "BUILD"
-          && sbk_header_reset(reg_map[i].name) != reg_map[i].reset)
-        `SBK_ERROR(("header: %s resets to 0x%08h, the map has 0x%08h", reg_map[i].name,
-                    sbk_header_reset(reg_map[i].name), reg_map[i].reset));
+      if (sbk_header_mask(reg_map[i].name) != reg_map[i].mask)
+        `SBK_ERROR(("header: %s fields 0x%08h, the map has 0x%08h", reg_map[i].name,
+                    sbk_header_mask(reg_map[i].name), reg_map[i].mask));
     end
+    if (sbk_header_value("ID") != ID_VALUE) `SBK_ERROR(("header: ID value 0x%08h", sbk_header_value("ID")));
+    if (sbk_header_value("VERSION") != 32'h0000_0100)
+      `SBK_ERROR(("header: VERSION value 0x%08h", sbk_header_value("VERSION")));
+
+    // context blocks and rings
     for (int c = 0; c < CTX; c++) begin
       if (sbk_header_block(c) != int'(ctx_reg(c, 16'h0)))
         `SBK_ERROR(("header: ctx %0d block at 0x%04h, expected 0x%04h", c, sbk_header_block(c), ctx_reg(c, 16'h0)));
-      for (int e = 0; e < (1 << RING_RX_LOG2_MAX); e += 7)
+      for (int e = 0; e < (1 << RING_RX_LOG2_MAX); e++)
         for (int w = 0; w < RECORD_WORDS; w += 31)
           if (sbk_header_ring_word(c, e, w) != int'(RING_WINDOW + RING_CTX_STRIDE * 16'(c) + 16'(RING_RECORD_BYTES * e + 4 * w)))
             `SBK_ERROR(("header: ring word %0d of entry %0d of ctx %0d at 0x%04h", w, e, c,
                         sbk_header_ring_word(c, e, w)));
     end
+    for (int size = 0; size < 16; size++) begin
+      for (int build = 0; build < 2; build++) begin
+        int entries;
+        entries = (build == 0 && size > RING_RX_LOG2_MAX) ? (1 << RING_RX_LOG2_MAX) : (1 << size);
+        if (sbk_header_ring_entries(size, build) != entries)
+          `SBK_ERROR(("header: RING_SIZE %0d gives %0d entries in build %0d, expected %0d", size,
+                      sbk_header_ring_entries(size, build), build, entries));
+        if (sbk_header_ring_full(entries, 0, size, build) != 1 || sbk_header_ring_full(entries - 1, 0, size, build) != 0
+            || sbk_header_ring_full(3, 7, size, build) != 1 || sbk_header_ring_full(5, 65535, size, build) != (6 >= entries))
+          `SBK_ERROR(("header: ring fullness wrong for RING_SIZE %0d in build %0d", size, build));
+      end
+    end
+    address = 40'hA5_1234_5680;
+    for (int e = 0; e < 4; e++) begin
+      high = sbk_header_entry_address(32'(address[39:32]), address[31:0], e, 1);
+      low  = sbk_header_entry_address(32'(address[39:32]), address[31:0], e, 0);
+      if ({high[7:0], low} != address + 40'(RING_RECORD_BYTES * e))
+        `SBK_ERROR(("header: entry %0d at 0x%02h%08h, expected 0x%010h", e, high[7:0], low,
+                    address + 40'(RING_RECORD_BYTES * e)));
+    end
     checks++;
 
-    // the design behaves as the header says
+    // the design behaves as the map says
     if (offload) unmapped_addresses.push_back(RING_WINDOW);
     check_reg_map();
   endtask

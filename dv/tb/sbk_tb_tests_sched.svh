@@ -259,7 +259,7 @@
              programmed[0], programmed[1], programmed[2], programmed[3]);
 
     // three jobs queued per context, one more for each record
-    refill_bins  = 6;
+    refill_bins  = 12;
     refill_k     = 1;
     refill_pilot = 1'b1;
     for (int n = 0; n < 3; n++)
@@ -318,7 +318,8 @@
                     c, weights[c], seen_low[c], seen_high[c], low[c], high[c]));
     end
 
-    // a turn lasts at most the context's weight while the others wait
+    // a turn lasts at most twice the weight, the credits kept over a skipped
+    // turn included, while the others wait
     run_ctx    = -1;
     run_length = 0;
     foreach (longest[c]) longest[c] = 0;
@@ -331,7 +332,7 @@
       if (run_length > longest[run_ctx]) longest[run_ctx] = run_length;
     end
     foreach (longest[c])
-      if (longest[c] > weights[c])
+      if (longest[c] > 2 * weights[c])
         `SBK_ERROR(("share: ctx %0d weight %0d held %0d consecutive slots with every context backlogged",
                     c, weights[c], longest[c]));
     checks++;
