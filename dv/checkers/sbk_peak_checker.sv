@@ -19,6 +19,7 @@ module sbk_peak_checker
     input logic                    end_valid,
     input logic                    end_ready,
     input sbk_tag_t                end_tag,
+    input sbk_status_e             end_status,
     input logic                    record_valid,
     input logic                    record_ready,
     input sbk_record_t             record,
@@ -119,10 +120,12 @@ module sbk_peak_checker
   assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> !running[start_tag.ctx])
   else $error("sbk_peak: job start for context %0d with a job running", start_tag.ctx);
 
+  // A flushed entry never started, so it ends with no job of its context running
   assert_end_once :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    end_fire |-> running[end_tag.ctx] && job[end_tag.ctx] == end_tag.job
+    end_fire |-> (end_status == STATUS_FLUSHED) ? !running[end_tag.ctx]
+                                                : running[end_tag.ctx] && job[end_tag.ctx] == end_tag.job
   )
   else
     $error(
@@ -206,6 +209,7 @@ bind sbk_peak sbk_peak_checker u_peak_checker (
     .end_valid   (jobs.end_valid),
     .end_ready   (jobs.end_ready),
     .end_tag     (jobs.end_tag),
+    .end_status  (jobs.end_status),
     .record_valid(records.valid),
     .record_ready(records.ready),
     .record      (records.record),

@@ -237,6 +237,7 @@
     int              run_ctx;
     int              run_length;
     int              longest[CTX];
+    string           owners;
     int              first;
     int              best_first;
     int              best_length;
@@ -310,6 +311,9 @@
     window_range(reference, 64, low, high);
     for (int i = best_first; i < best_first + best_length; i++) observed.push_back(int'(sbk_hub::slots[i].tag.ctx));
     window_range(observed, 64, seen_low, seen_high);
+    owners = "";
+    foreach (observed[i]) owners = {owners, $sformatf("%0d", observed[i])};
+    $display("[%0t] share: slot owners %s", $time, owners);
     for (int c = 0; c < CTX; c++) begin
       $display("[%0t] share: ctx %0d weight %0d, reference %0d to %0d slots per 64, observed %0d to %0d",
                $time, c, weights[c], low[c], high[c], seen_low[c], seen_high[c]);
