@@ -152,7 +152,9 @@ built.
 
 The features, invariants and corner cases that verification must show are
 listed below with their tests. Rows marked "not yet covered" have no test in
-the suite yet.
+the suite yet, and a test marked as a known issue fails and is listed in its
+fragment with the reason. The top-level tests compare every record as
+software reads it from its result ring.
 
 .. table:: Test plan
 
@@ -184,6 +186,8 @@ the suite yet.
                                                      top_ax_retry_order
    Bins commit in index order after a discard        top_ax_retry_order
    Each reset alone in mid-capture, capture after it top_rx_reset_capture
+   Core reset in mid-job, no PREADY for an access    top_ax_reset_midjob,
+   held through it, access in the first cycle after  top_rx_reset_midjob
    Core reset with reads outstanding                 top_ax_reset_midjob,
                                                      top_ax_reset_outstanding
    Read error naming the failing bin                 top_ax_axi_error
@@ -196,13 +200,40 @@ the suite yet.
    independent reference, back-to-back results,      peak_layout_s3,
    kills, and a job ending right after its noise     peak_early_end_s4
    pass
-   Abort while the combiner buffer fills             not yet covered, abort is
-                                                     not built
-   Use case 3: 4:2:1:1 shares and re-acquisition     not yet covered, deficit
-                                                     scheduling is not built
-   Use case 3: isolation under abort, timeout, error not yet covered
-   Result-ring write error latched per context,      not yet covered, rings are
-   entry freed and context held                      not built
+   Abort while the combiner buffer fills, another    top_ax_abort_combiner
+   context's job completing
+   Use case 3: 4:2:1:1 shares in every 64-slot       top_ax_share (known issue)
+   window
+   Use case 3: priority re-acquisition within one    top_ax_priority
+   slot, also during speculative frames
+   Use case 3: isolation under abort, timeout and    top_ax_isolation_abort,
+   read error, other contexts equal to solo runs     top_rx_isolation_abort,
+                                                     top_ax_isolation_timeout,
+                                                     top_rx_isolation_timeout,
+                                                     top_ax_isolation_axi_error
+   Overflow retry in one context, others untouched   top_ax_overflow_isolation
+   Receiver slots raced by a joined capture and by   top_rx_slot_race
+   jobs naming foreign or invalid slots
+   Read error on the first burst of any bin with     top_ax_axi_error_busy,
+   every context busy                                top_ax_axi_error_busy_s52
+   Register reset values, fields and access types    top_ax_reg_map,
+                                                     top_rx_reg_map,
+                                                     top_ax_regs_map,
+                                                     top_rx_regs_map
+   Register header against the register tables       top_ax_reg_header,
+                                                     top_rx_reg_header
+   Interrupt masking and W1C clearing                top_ax_irq_mask,
+                                                     top_rx_irq_mask,
+                                                     top_rx_regs_rings
+   Ring full holds the context, others go on         top_ax_ring_full,
+                                                     top_rx_ring_full
+   Ring wrap and entry addresses                     top_ax_ring_wrap,
+                                                     top_rx_ring_wrap,
+                                                     top_rx_regs_rings
+   Abort with a full ring, records held in order     top_ax_flush_full_ring,
+                                                     top_rx_flush_full_ring
+   Result-ring write error latched per context,      top_ax_ring_error,
+   entry freed and context held                      top_ax_regs_ring_error
    ================================================= ==========================
 
 Full-length jobs run outside CI in ``make acceptance``. Statistical

@@ -9,6 +9,7 @@ class sbk_apb_driver;
   int                   ready_limit  = 20000;
   bit                   busy;
   longint unsigned      transfers;
+  longint unsigned      setup_cycle;
 
   function new(virtual sbk_tb_apb_if vif, virtual sbk_tb_sys_if sys);
     this.vif = vif;
@@ -36,6 +37,7 @@ class sbk_apb_driver;
     if (!no_idle) repeat ($urandom_range(max_idle, 0)) @(posedge vif.clk);
 
     // setup phase
+    setup_cycle  = sbk_hub::core_cycle;
     vif.psel    <= 1'b1;
     vif.penable <= 1'b0;
     vif.pwrite  <= write;

@@ -18,6 +18,10 @@ class sbk_env;
   bit [39:0]            next_base;
   longint unsigned      record_limit = 64'd20_000_000;
 
+  // front-end sample port to core domain: FIFO write, two synchronizer
+  // flops and the empty flag
+  localparam int        CROSSING_CYCLES = 4;
+
   function new(virtual sbk_tb_sys_if sys, virtual sbk_tb_apb_if apb_vif,
                virtual sbk_tb_axi_if axi_vif, virtual sbk_tb_fe_if fe_vif, bit offload);
     this.sys     = sys;
@@ -167,8 +171,11 @@ class sbk_env;
     command        = '0;
     command[1:0]   = slots;
     command[5:4]   = 2'(ctx);
-    count_at_write = fe.count();
     apb.transfer(1'b1, REG_CAPTURE, command, unused, error, no_idle);
+
+    // A sample taken at the port a few core cycles before the setup phase is
+    // still crossing into the core domain, so it arrives after the write.
+    count_at_write = fe.count_by(apb.setup_cycle - CROSSING_CYCLES);
     if (error != expect_refusal)
       `SBK_ERROR(("CAPTURE of slots %b for ctx %0d: PSLVERR %0d, expected %0d",
                   slots, ctx, error, expect_refusal));

@@ -11,6 +11,7 @@ class sbk_fe_driver;
   // samples seen by the engine since the front-end reset ended, by count
   bit [7:0]             history[$];
   longint               history_index[$];
+  longint unsigned      history_cycle[$];
   longint               next_index;
   bit [7:0]             next_sample;
 
@@ -29,6 +30,14 @@ class sbk_fe_driver;
     return longint'(history.size());
   endfunction
 
+  // Samples taken at the port by the given core cycle
+  function longint unsigned count_by(longint unsigned cycle);
+    longint unsigned samples;
+    samples = history.size();
+    while (samples > 0 && history_cycle[samples - 1] > cycle) samples--;
+    return samples;
+  endfunction
+
   task automatic run();
     fork
       drive();
@@ -44,9 +53,11 @@ class sbk_fe_driver;
       if (sys.fe_rst_n !== 1'b1) begin
         history.delete();
         history_index.delete();
+        history_cycle.delete();
       end else if (vif.valid === 1'b1) begin
         history.push_back({vif.q, vif.i});
         history_index.push_back(next_index);
+        history_cycle.push_back(sbk_hub::core_cycle);
         next_index++;
       end
 

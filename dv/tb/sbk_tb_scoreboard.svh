@@ -135,6 +135,12 @@ class sbk_scoreboard;
       job.expected[1][15:8]  = 8'(job.fail_bin);
     end
 
+    // a job ended before its noise pass committed has no noise mean or threshold
+    if (job.end_status inside {STATUS_ABORTED, STATUS_TIMEOUT} && !noise_committed(job)) begin
+      job.expected[2] = '0;
+      job.expected[3] = '0;
+    end
+
     if (job.expect_retry) begin
       bit any;
       any = 1'b0;
@@ -157,6 +163,14 @@ class sbk_scoreboard;
           && !sbk_hub::bin_events[i].tag.noise && sbk_hub::bin_events[i].commit)
         count++;
     return count;
+  endfunction
+
+  static function bit noise_committed(sbk_job job);
+    foreach (sbk_hub::bin_events[i])
+      if (sbk_hub::bin_events[i].tag.ctx == 2'(job.ctx) && sbk_hub::bin_events[i].tag.job == 8'(job.number)
+          && sbk_hub::bin_events[i].tag.noise && sbk_hub::bin_events[i].commit)
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   // Ring entry of a context against the model's record of its oldest job

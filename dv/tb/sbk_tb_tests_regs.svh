@@ -794,9 +794,10 @@
     if (entries != 3) `SBK_ERROR(("flush_full_ring: QUEUE shows %0d entries before the abort, expected 3", entries));
     abort_context(ctx, abort_cycle);
 
-    // the second job ends as far as it got, the later ones are flushed
+    // the second job ends as far as it got if QUEUE showed it running, and
+    // the later ones are flushed
     commits = sbk_scoreboard::committed_bins(jobs[1]);
-    if (first_slot_index(ctx, jobs[1].number) < 0) jobs[1].end_status = STATUS_FLUSHED;
+    if (!running) jobs[1].end_status = STATUS_FLUSHED;
     else if (commits < int'(jobs[1].cfg.bin_count)) jobs[1].end_status = STATUS_ABORTED;
     jobs[2].end_status = STATUS_FLUSHED;
     jobs[3].end_status = STATUS_FLUSHED;
