@@ -92,13 +92,17 @@ class sbk_test_runner;
       "ring_wrap":       test_ring_wrap();
       "flush_full_ring": test_flush_full_ring();
       "ring_error":      test_ring_error();
+      "reset_ring_write": test_reset_ring_write();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
     finish();
   endtask
 
+  // The front end goes quiet first, because a sample still crossing when the
+  // simulation stops leaves the FIFO checker's visibility property open.
   task automatic finish();
+    if (!offload) env.fe.source = null;
     repeat (100) @(posedge env.sys.core_clk);
     checks += env.sb.records_checked;
     if (env.sb.outstanding() != 0)

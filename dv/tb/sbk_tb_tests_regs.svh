@@ -915,3 +915,50 @@
     if (writes != 2) `SBK_ERROR(("ring_error: %0d writes to the ring, expected the failed one and the next record", writes));
     checks++;
   endtask
+
+  // ===========================================================================
+  // Core reset in the middle of a ring write
+  // ===========================================================================
+
+  task automatic test_reset_ring_write();
+    sbk_job          job;
+    bit [31:0]       value;
+    int              ctx;
+    longint unsigned released;
+
+    if (!offload) $fatal(1, "reset_ring_write runs in the offload build");
+    load_l5();
+    ctx = $urandom_range(CTX - 1, 0);
+    env.axi.max_write_latency = 400;
+    env.axi.wready_percent    = 30;
+    env.submit_job(short_job("reset_ring_write_dropped", ctx, 1, 2, 1'b1));
+
+    // reset once the record's address is offered, with its data still going
+    while (env.axi.vif.awvalid !== 1'b1) @(posedge env.sys.core_clk);
+    repeat ($urandom_range(6, 0)) @(posedge env.sys.core_clk);
+    $display("[%0t] reset_ring_write: core reset with %0d data beats of the ring write taken", $time,
+             env.axi.w_beats.size());
+    env.core_reset($urandom_range(20, 8));
+    released = sbk_hub::core_cycle;
+
+    // first cycle after reset, then an empty ring and no record
+    env.apb.transfer(1'b0, REG_ID, 32'h0, value, error_flag, 1'b1);
+    if (value !== ID_VALUE || error_flag)
+      `SBK_ERROR(("ID read in the first cycle after reset gave 0x%08h, PSLVERR %0d", value, error_flag));
+    apb_after_reset();
+    checks++;
+
+    // the next record of the context lands at entry 0 after the drain window
+    load_l5();
+    job = short_job("reset_ring_write_after", ctx, 1, 2, 1'b1);
+    env.submit_job(job);
+    env.wait_records(1);
+    foreach (env.axi.write_log[i])
+      if (env.axi.write_log[i].cycle > released && env.axi.write_log[i].cycle - released < 4096)
+        `SBK_ERROR(("reset_ring_write: ring write %0d core cycles after the reset, inside the drain window",
+                    env.axi.write_log[i].cycle - released));
+    if (env.axi.write_log[$].address != env.rings.base[ctx])
+      `SBK_ERROR(("reset_ring_write: record written at 0x%010h, expected entry 0 at 0x%010h",
+                  env.axi.write_log[$].address, env.rings.base[ctx]));
+    checks++;
+  endtask

@@ -72,6 +72,7 @@ $(eval $(call top_test,ring_wrap,rx,ring_wrap,70,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,flush_full_ring,ax,flush_full_ring,71,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,flush_full_ring,rx,flush_full_ring,72,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,ring_error,ax,ring_error,73,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,reset_ring_write,ax,reset_ring_write,74,SBK_LAYOUT_SIZE))
 
 # Seed 24: noise in one of the eight blocks lets another pilot alignment win
 # at the injected phase and bin, so the combination is not recovered. The
