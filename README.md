@@ -127,6 +127,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Item | Reason |
 |------|--------|
 | Test `top_ax_e5a_pilot` fails | At seed 24 noise in one of eight blocks lets another pilot alignment win at the injected phase and bin. The record matches the model |
+| Test `top_ax_share` fails | With four backlogged contexts weighted 4:2:1:1 a context whose job waits for its last bins to commit is skipped and then catches up, so in some 64-slot windows the weight-4 context has 29 to 35 slots against its share of 32. The requirement allows one slot |
 | Exhaustive, data and full-code-space combiner modes | Not built yet, so descriptors with these modes are refused |
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
