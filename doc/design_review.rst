@@ -103,7 +103,8 @@ and the budgets. Its findings and their fixes are listed below.
      - Slots carry a state and an owning context. A descriptor can name only
        a valid slot of its own context, and a capture into a slot that is
        not free is refused.
-     - ``top_rx_submit_refusals``, ``top_rx_rewrite_while_queued``
+     - ``top_rx_submit_refusals``, ``top_rx_rewrite_while_queued``,
+       ``top_rx_slot_race``
    * - DR-8
      - A short core reset leaves the front-end write pointer at 6, so a
        capture that starts right after it stores stale samples, and a
@@ -120,8 +121,9 @@ and the budgets. Its findings and their fixes are listed below.
      - High
      - A kill marks the victim bin as read in both interlocks.
      - Kills by a read error or a retry: ``top_ax_axi_error``,
-       ``top_ax_retry_order``, ``comb_layout_s1``. The abort variant is not
-       yet covered, because abort is not built in this release.
+       ``top_ax_retry_order``, ``comb_layout_s1``. Kills by an abort within
+       two frames of a bin header reaching the combiner:
+       ``top_ax_abort_combiner``.
    * - DR-10
      - An AXI error on a speculative burst of bin b+1 ends the job before or
        after bin b commits depending on latency. A full ring holds one
@@ -130,8 +132,9 @@ and the budgets. Its findings and their fixes are listed below.
      - Bursts carry their bin, earlier bins commit, the record names the
        failing bin, errors on killed work are ignored, and queue entries
        stay allocated until their record is written.
-     - AXI error: ``top_ax_axi_error``. Abort with a full ring is not yet
-       covered, because abort and rings are not built in this release.
+     - AXI error: ``top_ax_axi_error``, ``top_ax_axi_error_busy``. Abort
+       with a full ring: ``top_ax_flush_full_ring``,
+       ``top_rx_flush_full_ring``.
    * - DR-11
      - A full use-case-1 job takes about 5 M cycles and a cold-start trial
        about 10 M, which cannot run in the per-landing test time.
