@@ -244,7 +244,9 @@ first, with ``abort_valid`` held until ``abort_ready``. A submission to a
 context with an abort pending is held back until the abort is taken.
 ``ring_room`` is registered and is high when the context's ring would
 still have a free entry after the record being written, if any, and no
-ring error is latched. ``held`` is the latched ring error. ``slot_valid``
+ring error is latched. It does not count a record that is still on its way
+from the peak unit, so the scheduler must count a job that it has ended as
+holding an entry until ``done_valid`` names its context. ``held`` is the latched ring error. ``slot_valid``
 pulses count SLOT_COUNT.
 
 A record on the record interface starts a ring write when no other write

@@ -78,6 +78,10 @@ $(eval $(call cov_top_run,retry_order,ax,retry_order,29))
 $(eval $(call cov_top_run,exponent_change,ax,exponent_change,36))
 $(eval $(call cov_top_run,reset_outstanding,ax,reset_outstanding,30))
 $(eval $(call cov_top_run,rewrite_while_queued_s101,rx,rewrite_while_queued,101))
+$(eval $(call cov_top_run,regs_map,ax,regs_map,40))
+$(eval $(call cov_top_run,regs_map,rx,regs_map,41))
+$(eval $(call cov_top_run,regs_rings,rx,regs_rings,42))
+$(eval $(call cov_top_run,regs_ring_error,ax,regs_ring_error,43))
 
 # FFT unit
 $(eval $(call cov_run,fft_full_s1,fft_full,1,+frames=16))
