@@ -31,6 +31,7 @@ module sbk_regs_ring_ax
 
   typedef enum logic [2:0] {
     WRITER_IDLE,
+    WRITER_LOW,
     WRITER_ADDR,
     WRITER_SEND,
     WRITER_RESP,
@@ -63,6 +64,7 @@ module sbk_regs_ring_ax
   logic          [      BEAT_W-1:0]               beat;
   logic          [ RING_BASE_W-1:0]               entry_base;
   logic          [RING_ENTRY_W-1:0]               entry_index;
+  logic          [  RING_ENTRY_W:0]               low_sum;
   logic                                           aw_fire;
   logic                                           w_fire;
   logic                                           b_fire;
@@ -87,6 +89,7 @@ module sbk_regs_ring_ax
       beat         <= '0;
       entry_base   <= '0;
       entry_index  <= '0;
+      low_sum      <= '0;
       axi.awvalid  <= 1'b0;
       axi.awaddr   <= '0;
       axi.wvalid   <= 1'b0;
@@ -100,20 +103,30 @@ module sbk_regs_ring_ax
       case (state)
         WRITER_IDLE: begin
           if (start) begin
-            state       <= WRITER_ADDR;
+            state       <= WRITER_LOW;
             entry_base  <= base;
             entry_index <= entry;
           end
         end
 
-        // Address and first beat from registers, so the add has a cycle
+        // The entry add is split at the index width over two cycles, so
+        // the upper part is an increment by the low carry
+        WRITER_LOW: begin
+          state   <= WRITER_ADDR;
+          low_sum <= {1'b0, entry_base[RING_ENTRY_W-1:0]} + {1'b0, entry_index};
+        end
+
         WRITER_ADDR: begin
           state        <= WRITER_SEND;
           address_sent <= 1'b0;
           data_sent    <= 1'b0;
           beat         <= '0;
           axi.awvalid  <= 1'b1;
-          axi.awaddr   <= {entry_base + RING_BASE_W'(entry_index), RING_ENTRY_SHIFT'(0)};
+          axi.awaddr   <= {
+            entry_base[RING_BASE_W-1:RING_ENTRY_W] + (RING_BASE_W - RING_ENTRY_W)'(low_sum[RING_ENTRY_W]),
+            low_sum[RING_ENTRY_W-1:0],
+            RING_ENTRY_SHIFT'(0)
+          };
           axi.wvalid   <= 1'b1;
           axi.wdata    <= beat_data[0];
           axi.wlast    <= BEATS == 1;
