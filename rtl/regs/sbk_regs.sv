@@ -149,7 +149,6 @@ module sbk_regs
   // sits on the record start path. A tail write that moves the tail past the
   // head therefore leaves the ring full rather than empty.
   logic                                                ring_busy;
-  logic                                                ring_release;
   logic        [      CTX_W-1:0]                       ring_ctx;
   logic        [        CTX-1:0][ RING_SIZE_W-1:0]     size_used;
   logic        [        CTX-1:0][RING_COUNT_W-1:0]     entry_mask;
@@ -192,21 +191,15 @@ module sbk_regs
   assign start_entry = ring_head[record_ctx] & entry_mask[record_ctx];
   assign ring_start  = records.valid && ring_idle && !ring_busy && !ring_full[record_ctx];
 
-  // The busy flag clears a cycle after the writer finishes, so the next
-  // start sees the advanced head.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ring_busy    <= 1'b0;
-      ring_release <= 1'b0;
-      ring_ctx     <= '0;
-    end else begin
-      ring_release <= ring_done;
-      if (ring_start) begin
-        ring_busy <= 1'b1;
-        ring_ctx  <= record_ctx;
-      end else if (ring_release) begin
-        ring_busy <= 1'b0;
-      end
+      ring_busy <= 1'b0;
+      ring_ctx  <= '0;
+    end else if (ring_start) begin
+      ring_busy <= 1'b1;
+      ring_ctx  <= record_ctx;
+    end else if (ring_done) begin
+      ring_busy <= 1'b0;
     end
   end
 
