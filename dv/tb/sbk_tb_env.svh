@@ -88,12 +88,33 @@ class sbk_env;
   endfunction
 
   // Core reset alone, leaving the last edge at reset release
+  // An APB read of ID is held in its access phase through the reset and must
+  // not complete. It is dropped one cycle before the release, as the
+  // master's own reset would, so the first cycle after it is free.
   task automatic core_reset(int cycles);
+    bit probe;
     @(posedge sys.core_clk);
     sys.core_rst_n <= 1'b0;
-    repeat (cycles) @(posedge sys.core_clk);
+    probe = !apb.busy;
+    if (probe) begin
+      apb.busy = 1'b1;
+      apb.vif.psel    <= 1'b1;
+      apb.vif.penable <= 1'b0;
+      apb.vif.pwrite  <= 1'b0;
+      apb.vif.paddr   <= REG_ID;
+    end
+    for (int n = 1; n <= cycles; n++) begin
+      @(posedge sys.core_clk);
+      if (probe) begin
+        if (n >= 2 && apb.vif.pready !== 1'b0)
+          `SBK_ERROR(("PREADY is %b in cycle %0d of a core reset with an access pending", apb.vif.pready, n));
+        apb.vif.psel    <= (n < cycles - 1);
+        apb.vif.penable <= (n < cycles - 1);
+      end
+    end
     forget_core_state();
     sys.core_rst_n <= 1'b1;
+    if (probe) apb.busy = 1'b0;
   endtask
 
   task automatic fe_reset(int cycles);
@@ -437,12 +458,12 @@ class sbk_env;
   task automatic check_record_count(int ctx);
     bit [31:0] value;
     bit [15:0] now_head;
-    // whether a failed ring write counts is left open, so such a context is skipped
-    if (rings.head[ctx] != rings.tail[ctx] || lost_records[ctx] != 0) return;
+    if (rings.head[ctx] != rings.tail[ctx]) return;
     apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(ctx) + CTX_RECORD_COUNT, value);
     rings.read_head(ctx, now_head);
-    if (now_head == rings.head[ctx] && value !== 32'(record_count[ctx]))
-      `SBK_ERROR(("ctx %0d RECORD_COUNT %0d, expected %0d", ctx, value, record_count[ctx]));
+    // failed ring writes count as well
+    if (now_head == rings.head[ctx] && value !== 32'(record_count[ctx] + lost_records[ctx]))
+      `SBK_ERROR(("ctx %0d RECORD_COUNT %0d, expected %0d", ctx, value, record_count[ctx] + lost_records[ctx]));
   endtask
 
   // Queue occupancy of a context
