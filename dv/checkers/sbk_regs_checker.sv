@@ -34,34 +34,34 @@ module sbk_regs_checker
     input logic [     JOB_W-1:0]       record_job,
 
     // rings
-    input logic                                  ring_start,
-    input logic                                  ring_busy,
-    input logic [        CTX_W-1:0]              ring_ctx,
-    input logic                                  ring_fire,
-    input logic                                  ring_failed,
-    input logic [          CTX-1:0][RING_BASE_W-1:0] ring_base,
-    input logic [          CTX-1:0][RING_SIZE_W-1:0] size_used,
-    input logic [          CTX-1:0][RING_COUNT_W-1:0] ring_head,
-    input logic [          CTX-1:0][RING_COUNT_W-1:0] ring_tail,
-    input logic                                  geometry_write,
-    input logic [        CTX_W-1:0]              geometry_ctx,
-    input logic [          CTX-1:0]              irq_status,
+    input logic                               ring_start,
+    input logic                               ring_busy,
+    input logic [CTX_W-1:0]                   ring_ctx,
+    input logic                               ring_fire,
+    input logic                               ring_failed,
+    input logic [  CTX-1:0][ RING_BASE_W-1:0] ring_base,
+    input logic [  CTX-1:0][ RING_SIZE_W-1:0] size_used,
+    input logic [  CTX-1:0][RING_COUNT_W-1:0] ring_head,
+    input logic [  CTX-1:0][RING_COUNT_W-1:0] ring_tail,
+    input logic                               geometry_write,
+    input logic [CTX_W-1:0]                   geometry_ctx,
+    input logic [  CTX-1:0]                   irq_status,
 
     // ring write channels
-    input logic                                  awvalid,
-    input logic                                  awready,
-    input logic [     AXI_ID_W-1:0]              awid,
-    input logic [   AXI_ADDR_W-1:0]              awaddr,
-    input logic [              7:0]              awlen,
-    input logic [              2:0]              awsize,
-    input logic [              1:0]              awburst,
-    input logic                                  wvalid,
-    input logic                                  wready,
-    input logic [   AXI_DATA_W-1:0]              wdata,
-    input logic [ AXI_DATA_W/8-1:0]              wstrb,
-    input logic                                  wlast,
-    input logic                                  bvalid,
-    input logic                                  bready
+    input logic                    awvalid,
+    input logic                    awready,
+    input logic [    AXI_ID_W-1:0] awid,
+    input logic [  AXI_ADDR_W-1:0] awaddr,
+    input logic [             7:0] awlen,
+    input logic [             2:0] awsize,
+    input logic [             1:0] awburst,
+    input logic                    wvalid,
+    input logic                    wready,
+    input logic [  AXI_DATA_W-1:0] wdata,
+    input logic [AXI_DATA_W/8-1:0] wstrb,
+    input logic                    wlast,
+    input logic                    bvalid,
+    input logic                    bready
 );
 
   // ===========================================================================
@@ -182,8 +182,9 @@ module sbk_regs_checker
   assert_start_room :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    ring_start |-> (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(size_used[record_ctx])
-  )
+    ring_start |-> (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(
+      size_used[record_ctx]
+  ))
   else $error("sbk_regs: context %0d record started on a full ring", record_ctx);
 
   // Software may shrink a ring or move its tail back while a record is being
@@ -199,8 +200,9 @@ module sbk_regs_checker
   assert property (
     @(posedge clk) disable iff (!rst_n)
     ring_fire && !ring_failed && !geometry_changed |->
-        (RING_COUNT_W + 1)'(occupancy[ring_ctx]) < entries(size_used[ring_ctx])
-  )
+        (RING_COUNT_W + 1)'(occupancy[ring_ctx]) < entries(
+      size_used[ring_ctx]
+  ))
   else $error("sbk_regs: context %0d head passes its tail plus the ring size", ring_ctx);
 
   // The contexts' ring_room promise: a record reaches the registers only
@@ -209,8 +211,9 @@ module sbk_regs_checker
   assert property (
     @(posedge clk) disable iff (!rst_n)
     record_valid && !ring_busy |->
-        (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(size_used[record_ctx])
-  )
+        (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(
+      size_used[record_ctx]
+  ))
   else $error("sbk_regs: context %0d record %0d arrived at a full ring", record_ctx, record_job);
 
   assert_ring_one_record :
@@ -227,10 +230,11 @@ module sbk_regs_checker
 
   for (genvar c = 0; c < CTX; c++) begin : g_irq
     assert_irq_cause :
-    assert property (
-      @(posedge clk) disable iff (!rst_n)
-      irq_status[c] && !$past(irq_status[c]) |-> $past(ring_fire && ring_ctx == CTX_W'(c))
-    )
+    assert property (@(posedge clk) disable iff (!rst_n) irq_status[c] && !$past(
+        irq_status[c]
+    ) |-> $past(
+        ring_fire && ring_ctx == CTX_W'(c)
+    ))
     else $error("sbk_regs: context %0d interrupt set without a record or a ring error", c);
   end
 
@@ -245,19 +249,15 @@ module sbk_regs_checker
     else $error("sbk_regs: write channel active in reset");
 
     assert_aw_hold :
-    assert property (
-      @(posedge clk) disable iff (!rst_n)
-      awvalid && !awready |=> awvalid && $stable(
-          {awid, awaddr, awlen, awsize, awburst}
-      ))
+    assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+        {awid, awaddr, awlen, awsize, awburst}
+    ))
     else $error("sbk_regs: AW changed while waiting for AWREADY");
 
     assert_w_hold :
-    assert property (
-      @(posedge clk) disable iff (!rst_n)
-      wvalid && !wready |=> wvalid && $stable(
-          {wdata, wstrb, wlast}
-      ))
+    assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+        {wdata, wstrb, wlast}
+    ))
     else $error("sbk_regs: W changed while waiting for WREADY");
 
     assert_aw_fields :
@@ -265,8 +265,14 @@ module sbk_regs_checker
       @(posedge clk) disable iff (!rst_n)
       awvalid |-> awid == '0 && awlen == 8'(BEATS - 1) && awsize == 3'd4 && awburst == 2'b01
     )
-    else $error("sbk_regs: ring burst with ID %0d, length %0d, size %0d, type %0d", awid, awlen,
-                awsize, awburst);
+    else
+      $error(
+          "sbk_regs: ring burst with ID %0d, length %0d, size %0d, type %0d",
+          awid,
+          awlen,
+          awsize,
+          awburst
+      );
 
     assert_w_full_strobes :
     assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb)
@@ -306,7 +312,8 @@ module sbk_regs_checker
       @(posedge clk) disable iff (!rst_n)
       ring_fire |-> bursts_sent == 2'd1 && beats_sent == 4'(BEATS)
     )
-    else $error("sbk_regs: ring record ended after %0d bursts and %0d beats", bursts_sent, beats_sent);
+    else
+      $error("sbk_regs: ring record ended after %0d bursts and %0d beats", bursts_sent, beats_sent);
 
     // The burst must land on the entry that the head names
     logic [AXI_ADDR_W-1:0] entry_address;
@@ -314,7 +321,7 @@ module sbk_regs_checker
     always_comb begin
       entry_address = {ring_base[ring_ctx], RING_ENTRY_SHIFT'(0)} +
           AXI_ADDR_W'(((ring_head[ring_ctx] & RING_COUNT_W'(entries(size_used[ring_ctx]) - 1))) *
-                      RING_RECORD_BYTES);
+          RING_RECORD_BYTES);
     end
 
     assert_aw_in_ring :
@@ -322,8 +329,13 @@ module sbk_regs_checker
       @(posedge clk) disable iff (!rst_n)
       awvalid && !geometry_changed |-> awaddr == entry_address
     )
-    else $error("sbk_regs: ring burst at 0x%010h, context %0d entry at 0x%010h", awaddr, ring_ctx,
-                entry_address);
+    else
+      $error(
+          "sbk_regs: ring burst at 0x%010h, context %0d entry at 0x%010h",
+          awaddr,
+          ring_ctx,
+          entry_address
+      );
 
   end
 
@@ -332,56 +344,56 @@ endmodule
 bind sbk_regs sbk_regs_checker #(
     .RECEIVER(RECEIVER)
 ) u_regs_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .psel         (apb.psel),
-    .penable      (apb.penable),
-    .pwrite       (apb.pwrite),
-    .paddr        (apb.paddr),
-    .pwdata       (apb.pwdata),
-    .pready       (apb.pready),
-    .pslverr      (apb.pslverr),
-    .submit_valid (submit.valid),
-    .submit_ctx   (submit.ctx),
-    .submit_words (submit.words),
-    .submit_done  (submit.done),
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(apb.psel),
+    .penable(apb.penable),
+    .pwrite(apb.pwrite),
+    .paddr(apb.paddr),
+    .pwdata(apb.pwdata),
+    .pready(apb.pready),
+    .pslverr(apb.pslverr),
+    .submit_valid(submit.valid),
+    .submit_ctx(submit.ctx),
+    .submit_words(submit.words),
+    .submit_done(submit.done),
     .capture_valid(capture.valid),
-    .capture_done (capture.done),
-    .code_valid   (code.valid),
-    .code_ready   (code.ready),
-    .code_set     (code.set),
-    .code_word    (code.word),
-    .code_data    (code.data),
-    .record_valid (records.valid),
-    .record_ready (records.ready),
-    .record_ctx   (records.record.ctx),
-    .record_job   (records.record.job),
-    .ring_start    (ring_start),
-    .ring_busy     (ring_busy),
-    .ring_ctx      (ring_ctx),
-    .ring_fire     (record_fire),
-    .ring_failed   (ring_failed),
-    .ring_base     (ring_base),
-    .size_used     (size_used),
-    .ring_head     (ring_head),
-    .ring_tail     (ring_tail),
+    .capture_done(capture.done),
+    .code_valid(code.valid),
+    .code_ready(code.ready),
+    .code_set(code.set),
+    .code_word(code.word),
+    .code_data(code.data),
+    .record_valid(records.valid),
+    .record_ready(records.ready),
+    .record_ctx(records.record.ctx),
+    .record_job(records.record.job),
+    .ring_start(ring_start),
+    .ring_busy(ring_busy),
+    .ring_ctx(ring_ctx),
+    .ring_fire(record_fire),
+    .ring_failed(ring_failed),
+    .ring_base(ring_base),
+    .size_used(size_used),
+    .ring_head(ring_head),
+    .ring_tail(ring_tail),
     .geometry_write(write_context && (held_offset == ADDR_RING_SIZE || held_offset == ADDR_RING_TAIL ||
                                       held_offset == ADDR_RING_BASE_LO ||
                                       held_offset == ADDR_RING_BASE_HI)),
-    .geometry_ctx  (held_ctx),
-    .irq_status    (irq_status),
-    .awvalid       (axi_wr.awvalid),
-    .awready       (axi_wr.awready),
-    .awid          (axi_wr.awid),
-    .awaddr        (axi_wr.awaddr),
-    .awlen         (axi_wr.awlen),
-    .awsize        (axi_wr.awsize),
-    .awburst       (axi_wr.awburst),
-    .wvalid        (axi_wr.wvalid),
-    .wready        (axi_wr.wready),
-    .wdata         (axi_wr.wdata),
-    .wstrb         (axi_wr.wstrb),
-    .wlast         (axi_wr.wlast),
-    .bvalid        (axi_wr.bvalid),
-    .bready        (axi_wr.bready)
+    .geometry_ctx(held_ctx),
+    .irq_status(irq_status),
+    .awvalid(axi_wr.awvalid),
+    .awready(axi_wr.awready),
+    .awid(axi_wr.awid),
+    .awaddr(axi_wr.awaddr),
+    .awlen(axi_wr.awlen),
+    .awsize(axi_wr.awsize),
+    .awburst(axi_wr.awburst),
+    .wvalid(axi_wr.wvalid),
+    .wready(axi_wr.wready),
+    .wdata(axi_wr.wdata),
+    .wstrb(axi_wr.wstrb),
+    .wlast(axi_wr.wlast),
+    .bvalid(axi_wr.bvalid),
+    .bready(axi_wr.bready)
 );

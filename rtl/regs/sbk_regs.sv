@@ -8,16 +8,16 @@ module sbk_regs
 #(
     parameter bit RECEIVER = 1'b1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-           sbk_apb_if.slave              apb,
-           sbk_submit_if.regs            submit,
-           sbk_code_if.regs              code,
-           sbk_capture_if.regs           capture,
-           sbk_record_if.sink            records,
-           sbk_ctx_if.regs               contexts,
-           sbk_axi_wr_if.master          axi_wr,
-    output logic               [CTX-1:0] irq
+    input  logic                          clk,
+    input  logic                          rst_n,
+           sbk_apb_if.slave               apb,
+           sbk_submit_if.regs             submit,
+           sbk_code_if.regs               code,
+           sbk_capture_if.regs            capture,
+           sbk_record_if.sink             records,
+           sbk_ctx_if.regs                contexts,
+           sbk_axi_wr_if.master           axi_wr,
+    output logic                [CTX-1:0] irq
 );
 
   localparam int WORD_ADDR_W = 9;
@@ -65,42 +65,42 @@ module sbk_regs
   // Register state
   // ===========================================================================
 
-  apb_state_e                                          apb_state;
-  logic        [ CODE_SET_W-1:0]                       code_sel_set;
-  logic        [WORD_ADDR_W-1:0]                       code_sel_word;
-  logic        [        CTX-1:0]                       irq_status;
-  logic        [        CTX-1:0]                       irq_enable;
-  logic                                                irq_master;
-  logic        [        CTX-1:0][DESC_WORDS-1:0][31:0] desc_words;
-  logic        [        CTX-1:0][  STATUS_W-1:0]       submit_status;
-  logic        [        CTX-1:0][     JOB_W-1:0]       submit_job;
-  logic        [      CTX_W-1:0]                       submit_ctx;
+  apb_state_e                                              apb_state;
+  logic       [    CODE_SET_W-1:0]                         code_sel_set;
+  logic       [   WORD_ADDR_W-1:0]                         code_sel_word;
+  logic       [           CTX-1:0]                         irq_status;
+  logic       [           CTX-1:0]                         irq_enable;
+  logic                                                    irq_master;
+  logic       [           CTX-1:0][  DESC_WORDS-1:0][31:0] desc_words;
+  logic       [           CTX-1:0][    STATUS_W-1:0]       submit_status;
+  logic       [           CTX-1:0][       JOB_W-1:0]       submit_job;
+  logic       [         CTX_W-1:0]                         submit_ctx;
 
   // context setup
-  logic        [        CTX-1:0][  WEIGHT_W-1:0]       weight;
-  logic        [        CTX-1:0]                       high_priority;
-  logic        [        CTX-1:0][ TIMEOUT_W-1:0]       timeout;
-  logic        [        CTX-1:0][ CODE_SETS-1:0]       code_part;
-  logic        [        CTX-1:0][           1:0]       slot_part;
-  logic        [        CTX-1:0][PAGE_FIELD_W-1:0]     window_first;
-  logic        [        CTX-1:0][PAGE_FIELD_W-1:0]     window_last;
-  logic        [        CTX-1:0]                       abort_pending;
+  logic       [           CTX-1:0][    WEIGHT_W-1:0]       weight;
+  logic       [           CTX-1:0]                         high_priority;
+  logic       [           CTX-1:0][   TIMEOUT_W-1:0]       timeout;
+  logic       [           CTX-1:0][   CODE_SETS-1:0]       code_part;
+  logic       [           CTX-1:0][             1:0]       slot_part;
+  logic       [           CTX-1:0][PAGE_FIELD_W-1:0]       window_first;
+  logic       [           CTX-1:0][PAGE_FIELD_W-1:0]       window_last;
+  logic       [           CTX-1:0]                         abort_pending;
 
   // rings
-  logic        [        CTX-1:0][ RING_BASE_W-1:0]     ring_base;
-  logic        [        CTX-1:0][ RING_SIZE_W-1:0]     ring_size;
-  logic        [        CTX-1:0][RING_COUNT_W-1:0]     ring_head;
-  logic        [        CTX-1:0][RING_COUNT_W-1:0]     ring_tail;
-  logic        [        CTX-1:0]                       ring_error;
-  logic        [        CTX-1:0]                       ring_error_more;
-  logic        [        CTX-1:0][     JOB_W-1:0]       ring_error_job;
+  logic       [           CTX-1:0][ RING_BASE_W-1:0]       ring_base;
+  logic       [           CTX-1:0][ RING_SIZE_W-1:0]       ring_size;
+  logic       [           CTX-1:0][RING_COUNT_W-1:0]       ring_head;
+  logic       [           CTX-1:0][RING_COUNT_W-1:0]       ring_tail;
+  logic       [           CTX-1:0]                         ring_error;
+  logic       [           CTX-1:0]                         ring_error_more;
+  logic       [           CTX-1:0][       JOB_W-1:0]       ring_error_job;
 
   // counters
-  logic        [        CTX-1:0][          31:0]       record_count;
-  logic        [        CTX-1:0][          31:0]       slot_count;
-  logic        [        CTX-1:0][          31:0]       bin_count;
-  logic        [        CTX-1:0][          31:0]       hypotheses;
-  logic        [        CTX-1:0][          31:0]       accesses;
+  logic       [           CTX-1:0][            31:0]       record_count;
+  logic       [           CTX-1:0][            31:0]       slot_count;
+  logic       [           CTX-1:0][            31:0]       bin_count;
+  logic       [           CTX-1:0][            31:0]       hypotheses;
+  logic       [           CTX-1:0][            31:0]       accesses;
 
   // ===========================================================================
   // Held decode
@@ -109,14 +109,14 @@ module sbk_regs
   // Reads and context-block writes complete one cycle after the decode is
   // registered, so the read mux and the write enables start from registers
   // rather than from the late APB inputs.
-  logic                                                held_global;
-  logic                                                held_context;
-  logic                                                held_desc;
-  logic        [      CTX_W-1:0]                       held_ctx;
-  logic        [            7:0]                       held_offset;
-  logic                                                held_write;
-  logic        [ DESC_IDX_W-1:0]                       held_desc_index;
-  logic        [RING_RX_ADDR_W-1:0]                    held_ring_addr;
+  logic                                                    held_global;
+  logic                                                    held_context;
+  logic                                                    held_desc;
+  logic       [         CTX_W-1:0]                         held_ctx;
+  logic       [               7:0]                         held_offset;
+  logic                                                    held_write;
+  logic       [    DESC_IDX_W-1:0]                         held_desc_index;
+  logic       [RING_RX_ADDR_W-1:0]                         held_ring_addr;
 
   assign held_desc_index = held_offset[2+:DESC_IDX_W];
 
@@ -148,14 +148,14 @@ module sbk_regs
   // test is an OR over the bits at and above log2 size, so no comparator
   // sits on the record start path. A tail write that moves the tail past the
   // head therefore leaves the ring full rather than empty.
-  logic                                                ring_busy;
-  logic        [      CTX_W-1:0]                       ring_ctx;
-  logic        [        CTX-1:0][ RING_SIZE_W-1:0]     size_used;
-  logic        [        CTX-1:0][RING_COUNT_W-1:0]     entry_mask;
-  logic        [        CTX-1:0][RING_COUNT_W-1:0]     occupancy;
-  logic        [        CTX-1:0][RING_COUNT_W:0]       occupancy_after;
-  logic        [        CTX-1:0]                       ring_full;
-  logic        [        CTX-1:0]                       room_after;
+  logic                               ring_busy;
+  logic [CTX_W-1:0]                   ring_ctx;
+  logic [  CTX-1:0][ RING_SIZE_W-1:0] size_used;
+  logic [  CTX-1:0][RING_COUNT_W-1:0] entry_mask;
+  logic [  CTX-1:0][RING_COUNT_W-1:0] occupancy;
+  logic [  CTX-1:0][  RING_COUNT_W:0] occupancy_after;
+  logic [  CTX-1:0]                   ring_full;
+  logic [  CTX-1:0]                   room_after;
 
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
@@ -163,12 +163,12 @@ module sbk_regs
       if (RECEIVER && ring_size[c] > RING_SIZE_W'(RING_RX_LOG2_MAX)) begin
         size_used[c] = RING_SIZE_W'(RING_RX_LOG2_MAX);
       end
-      entry_mask[c]      = ~({RING_COUNT_W{1'b1}} << size_used[c]);
-      occupancy[c]       = ring_head[c] - ring_tail[c];
+      entry_mask[c] = ~({RING_COUNT_W{1'b1}} << size_used[c]);
+      occupancy[c] = ring_head[c] - ring_tail[c];
       occupancy_after[c] = {1'b0, occupancy[c]} +
           (RING_COUNT_W + 1)'(ring_busy && ring_ctx == CTX_W'(c));
-      ring_full[c]       = |(occupancy[c] & ~entry_mask[c]);
-      room_after[c]      = !(|(occupancy_after[c] & ~{1'b0, entry_mask[c]}));
+      ring_full[c] = |(occupancy[c] & ~entry_mask[c]);
+      room_after[c] = !(|(occupancy_after[c] & ~{1'b0, entry_mask[c]}));
     end
   end
 
@@ -176,15 +176,15 @@ module sbk_regs
   // Ring writer
   // ===========================================================================
 
-  logic [ CTX_W-1:0]                   record_ctx;
-  logic                                ring_start;
-  logic                                ring_idle;
-  logic                                ring_done;
-  logic                                ring_failed;
-  logic [RECORD_WORDS-1:0][31:0]       ring_words;
-  logic [RING_COUNT_W-1:0]             start_entry;
-  logic                                ring_read;
-  logic [31:0]                         ring_read_data;
+  logic [       CTX_W-1:0]       record_ctx;
+  logic                          ring_start;
+  logic                          ring_idle;
+  logic                          ring_done;
+  logic                          ring_failed;
+  logic [RECORD_WORDS-1:0][31:0] ring_words;
+  logic [RING_COUNT_W-1:0]       start_entry;
+  logic                          ring_read;
+  logic [            31:0]       ring_read_data;
 
   assign record_ctx  = records.record.ctx;
   assign ring_words  = record_words(records.record);
@@ -273,10 +273,11 @@ module sbk_regs
   logic [31:0] slot_status_word;
   logic [31:0] context_word;
 
-  assign build_word   = {15'b0, !RECEIVER, 8'(LOG2_W_MAX), 8'(LOG2_N)};
+  assign build_word = {15'b0, !RECEIVER, 8'(LOG2_W_MAX), 8'(LOG2_N)};
   assign version_word = {16'b0, VERSION_MAJOR, VERSION_MINOR};
-  assign status_word  = {15'b0, ring_busy, ring_full, ring_error, 3'b0, |submit.active,
-                         submit.active};
+  assign status_word = {
+    15'b0, ring_busy, ring_full, ring_error, 3'b0, |submit.active, submit.active
+  };
 
   always_comb begin
     slot_status_word = '0;
@@ -360,18 +361,18 @@ module sbk_regs
   // Access sequencing
   // ===========================================================================
 
-  logic                                 write_submit;
-  logic                                 write_capture;
-  logic                                 write_code;
-  logic                                 code_refused;
-  logic                                 release_refused;
-  logic                                 held_access;
-  logic [RING_WAIT_W-1:0]               ring_wait;
+  logic                   write_submit;
+  logic                   write_capture;
+  logic                   write_code;
+  logic                   code_refused;
+  logic                   release_refused;
+  logic                   held_access;
+  logic [RING_WAIT_W-1:0] ring_wait;
 
-  assign write_submit  = access && apb.pwrite && context_block && offset == ADDR_SUBMIT;
-  assign write_capture = access && apb.pwrite && global_block && offset == ADDR_CAPTURE;
-  assign write_code    = access && apb.pwrite && global_block && offset == ADDR_CODE_DATA;
-  assign held_access   = access && (!apb.pwrite || context_block);
+  assign write_submit    = access && apb.pwrite && context_block && offset == ADDR_SUBMIT;
+  assign write_capture   = access && apb.pwrite && global_block && offset == ADDR_CAPTURE;
+  assign write_code      = access && apb.pwrite && global_block && offset == ADDR_CODE_DATA;
+  assign held_access     = access && (!apb.pwrite || context_block);
 
   assign code_refused    = submit.code_busy[code_sel_set];
   assign release_refused = apb.pwdata[8] && |(apb.pwdata[1:0] & submit.slot_busy);
@@ -573,7 +574,7 @@ module sbk_regs
           ADDR_RING_BASE_HI: ring_base[held_ctx][RING_BASE_W-1:25] <= write_data[RING_BASE_W-26:0];
           ADDR_RING_SIZE:    ring_size[held_ctx] <= write_data[RING_SIZE_W-1:0];
           ADDR_RING_TAIL:    ring_tail[held_ctx] <= write_data[RING_COUNT_W-1:0];
-          default: ;
+          default:           ;
         endcase
       end
 
@@ -628,10 +629,10 @@ module sbk_regs
   // Ring state, interrupts and counters
   // ===========================================================================
 
-  logic             record_fire;
-  logic [CTX-1:0]   ring_room;
-  logic [CTX-1:0]   irq_clear;
-  logic [CTX-1:0]   error_clear;
+  logic           record_fire;
+  logic [CTX-1:0] ring_room;
+  logic [CTX-1:0] irq_clear;
+  logic [CTX-1:0] error_clear;
 
   assign record_fire = records.valid && ring_done;
   assign irq_clear   = write_global && offset == ADDR_IRQ_STATUS ? apb.pwdata[CTX-1:0] : '0;

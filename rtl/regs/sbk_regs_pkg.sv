@@ -5,6 +5,8 @@
 package sbk_regs_pkg;
   import sbk_pkg::*;
 
+  // verilog_format: off
+
   // ===========================================================================
   // Identification
   // ===========================================================================
@@ -70,6 +72,8 @@ package sbk_regs_pkg;
   localparam logic [7:0] ADDR_BIN_COUNT     = 8'h88;
   localparam logic [7:0] ADDR_HYPOTHESES    = 8'h8C;
   localparam logic [7:0] ADDR_ACCESSES      = 8'h90;
+
+  // verilog_format: on
 
   // ===========================================================================
   // Record layout

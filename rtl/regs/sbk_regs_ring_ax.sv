@@ -6,27 +6,27 @@ module sbk_regs_ring_ax
   import sbk_pkg::*;
   import sbk_regs_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-           sbk_axi_wr_if.master                 axi,
-    input  logic                                start,
-    input  logic             [ RING_BASE_W-1:0] base,
-    input  logic             [ RING_ENTRY_W-1:0] entry,
-    input  logic             [RECORD_WORDS-1:0][31:0] words,
-    output logic                                idle,
-    output logic                                done,
-    output logic                                failed
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+           sbk_axi_wr_if.master                          axi,
+    input  logic                                         start,
+    input  logic                [ RING_BASE_W-1:0]       base,
+    input  logic                [RING_ENTRY_W-1:0]       entry,
+    input  logic                [RECORD_WORDS-1:0][31:0] words,
+    output logic                                         idle,
+    output logic                                         done,
+    output logic                                         failed
 );
 
-  localparam int BEATS        = RING_RECORD_BYTES / (AXI_DATA_W / 8);
-  localparam int BEAT_W       = $clog2(BEATS);
-  localparam int BEAT_WORDS   = AXI_DATA_W / 32;
+  localparam int BEATS = RING_RECORD_BYTES / (AXI_DATA_W / 8);
+  localparam int BEAT_W = $clog2(BEATS);
+  localparam int BEAT_WORDS = AXI_DATA_W / 32;
   localparam int QUIET_CYCLES = 4096;
-  localparam int QUIET_W      = $clog2(QUIET_CYCLES) + 1;
+  localparam int QUIET_W = $clog2(QUIET_CYCLES) + 1;
 
-  localparam logic [7:0] AXI_LEN   = 8'(BEATS - 1);
-  localparam logic [2:0] AXI_SIZE  = 3'($clog2(AXI_DATA_W / 8));
-  localparam logic [1:0] AXI_INCR  = 2'b01;
+  localparam logic [7:0] AXI_LEN = 8'(BEATS - 1);
+  localparam logic [2:0] AXI_SIZE = 3'($clog2(AXI_DATA_W / 8));
+  localparam logic [1:0] AXI_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE = 4'b0011;  // normal, bufferable
 
   typedef enum logic [2:0] {
@@ -58,16 +58,16 @@ module sbk_regs_ring_ax
   // Burst sequencing
   // ===========================================================================
 
-  writer_state_e                                  state;
-  logic                                           address_sent;
-  logic                                           data_sent;
-  logic          [      BEAT_W-1:0]               beat;
-  logic          [ RING_BASE_W-1:0]               entry_base;
-  logic          [RING_ENTRY_W-1:0]               entry_index;
-  logic          [  RING_ENTRY_W:0]               low_sum;
-  logic                                           aw_fire;
-  logic                                           w_fire;
-  logic                                           b_fire;
+  writer_state_e                                    state;
+  logic                                             address_sent;
+  logic                                             data_sent;
+  logic          [      BEAT_W-1:0]                 beat;
+  logic          [ RING_BASE_W-1:0]                 entry_base;
+  logic          [RING_ENTRY_W-1:0]                 entry_index;
+  logic          [  RING_ENTRY_W:0]                 low_sum;
+  logic                                             aw_fire;
+  logic                                             w_fire;
+  logic                                             b_fire;
   logic          [       BEATS-1:0][AXI_DATA_W-1:0] beat_data;
 
   assign aw_fire = axi.awvalid && axi.awready;
@@ -117,19 +117,19 @@ module sbk_regs_ring_ax
         end
 
         WRITER_ADDR: begin
-          state        <= WRITER_SEND;
+          state <= WRITER_SEND;
           address_sent <= 1'b0;
-          data_sent    <= 1'b0;
-          beat         <= '0;
-          axi.awvalid  <= 1'b1;
-          axi.awaddr   <= {
+          data_sent <= 1'b0;
+          beat <= '0;
+          axi.awvalid <= 1'b1;
+          axi.awaddr <= {
             entry_base[RING_BASE_W-1:RING_ENTRY_W] + (RING_BASE_W - RING_ENTRY_W)'(low_sum[RING_ENTRY_W]),
             low_sum[RING_ENTRY_W-1:0],
             RING_ENTRY_SHIFT'(0)
           };
-          axi.wvalid   <= 1'b1;
-          axi.wdata    <= beat_data[0];
-          axi.wlast    <= BEATS == 1;
+          axi.wvalid <= 1'b1;
+          axi.wdata <= beat_data[0];
+          axi.wlast <= BEATS == 1;
         end
 
         // The address and data channels run independently, so a slave may

@@ -6,17 +6,17 @@ module sbk_regs_ring_rx
   import sbk_pkg::*;
   import sbk_regs_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       start,
-    input  logic [           CTX_W-1:0]                ctx,
-    input  logic [RING_RX_LOG2_MAX-1:0]                entry,
-    input  logic [    RECORD_WORDS-1:0][         31:0] words,
-    output logic                                       idle,
-    output logic                                       done,
-    input  logic                                       read_valid,
-    input  logic [  RING_RX_ADDR_W-1:0]                read_addr,
-    output logic [                31:0]                read_data
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              start,
+    input  logic [           CTX_W-1:0]       ctx,
+    input  logic [RING_RX_LOG2_MAX-1:0]       entry,
+    input  logic [    RECORD_WORDS-1:0][31:0] words,
+    output logic                              idle,
+    output logic                              done,
+    input  logic                              read_valid,
+    input  logic [  RING_RX_ADDR_W-1:0]       read_addr,
+    output logic [                31:0]       read_data
 );
 
   localparam int RAM_DEPTH = 1 << RING_RX_ADDR_W;
