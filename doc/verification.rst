@@ -200,18 +200,26 @@ software reads it from its result ring.
    independent reference, back-to-back results,      peak_layout_s3,
    kills, and a job ending right after its noise     peak_early_end_s4
    pass
-   Abort while the combiner buffer fills, another    top_ax_abort_combiner
-   context's job completing
-   Use case 3: 4:2:1:1 shares in every 64-slot       top_ax_share (known issue)
-   window
-   Use case 3: priority re-acquisition within one    top_ax_priority
-   slot, also during speculative frames
-   Use case 3: isolation under abort, timeout and    top_ax_isolation_abort,
-   read error, other contexts equal to solo runs     top_rx_isolation_abort,
-                                                     top_ax_isolation_timeout,
+   Abort while the combiner buffer fills, queued     top_ax_abort_combiner,
+   jobs flushed, another context's job completes     top_ax_sched_abort,
+                                                     top_ax_sched_ring_full
+   Use case 3: 4:2:1:1 shares in every 64-slot       top_ax_sched_shares (one
+   window                                            job each),
+                                                     top_ax_share (queues kept
+                                                     full, known issue)
+   Use case 3: priority job started within one slot  top_ax_sched_priority,
+   during a speculative bin                          top_ax_priority
+   Use case 3: isolation under abort, timeout, read  top_ax_isolation_abort,
+   error and retries, other contexts equal to solo   top_rx_isolation_abort,
+   runs                                              top_ax_isolation_timeout,
                                                      top_rx_isolation_timeout,
-                                                     top_ax_isolation_axi_error
+                                                     top_ax_isolation_axi_error,
+                                                     top_ax_sched_abort,
+                                                     top_ax_sched_timeout,
+                                                     top_ax_sched_mix,
+                                                     top_rx_sched_isolation
    Overflow retry in one context, others untouched   top_ax_overflow_isolation
+   Partitions and the new modes' submission limits   top_ax_sched_partition
    Receiver slots raced by a joined capture and by   top_rx_slot_race
    jobs naming foreign or invalid slots
    Read error on the first burst of any bin with     top_ax_axi_error_busy,
@@ -234,6 +242,8 @@ software reads it from its result ring.
                                                      top_rx_flush_full_ring
    Result-ring write error latched per context,      top_ax_ring_error,
    entry freed and context held                      top_ax_regs_ring_error
+   Core reset during a ring write, no ring write in  top_ax_reset_ring_write
+   the drain window
    ================================================= ==========================
 
 Full-length jobs run outside CI in ``make acceptance``. Statistical

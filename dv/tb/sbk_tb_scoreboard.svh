@@ -86,6 +86,9 @@ class sbk_scoreboard;
     int         sets[3];
     int         status;
 
+    // an abort that meets the job's first slot may find it running or queued
+    if (job.may_flush && got[0][19:16] == STATUS_FLUSHED) job.end_status = STATUS_FLUSHED;
+
     if (job.end_status == STATUS_FLUSHED) begin
       foreach (job.expected[w]) job.expected[w] = '0;
       job.expected[0][1:0]   = 2'(job.ctx);
