@@ -677,6 +677,34 @@ module sbk_regs
     end
   end
 
+  // Counted events and their amounts are registered first, so each counter
+  // adds from registers with no context select in front of its carry chain.
+  logic [CTX-1:0] record_event;
+  logic [CTX-1:0] slot_event;
+  logic [   31:0] bins_added;
+  logic [   31:0] hypotheses_added;
+  logic [   31:0] accesses_added;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_event     <= '0;
+      slot_event       <= '0;
+      bins_added       <= '0;
+      hypotheses_added <= '0;
+      accesses_added   <= '0;
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        record_event[c] <= record_fire && ring_ctx == CTX_W'(c);
+        slot_event[c]   <= contexts.slot_valid && contexts.slot_ctx == CTX_W'(c);
+      end
+      if (record_fire) begin
+        bins_added       <= 32'(records.record.bins_done);
+        hypotheses_added <= records.record.hypotheses;
+        accesses_added   <= records.record.accesses;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_count <= '0;
@@ -687,30 +715,19 @@ module sbk_regs
     end else begin
       for (int c = 0; c < CTX; c++) begin
         if (counter_clear[c]) begin
-          record_count[c] <= '0;
-          slot_count[c]   <= '0;
-          bin_count[c]    <= '0;
-          hypotheses[c]   <= '0;
-          accesses[c]     <= '0;
-        end
-      end
-
-      if (contexts.slot_valid) begin
-        slot_count[contexts.slot_ctx] <= counter_clear[contexts.slot_ctx] ? 32'd1 :
-            slot_count[contexts.slot_ctx] + 32'd1;
-      end
-
-      if (record_fire) begin
-        if (counter_clear[ring_ctx]) begin
-          record_count[ring_ctx] <= 32'd1;
-          bin_count[ring_ctx]    <= 32'(records.record.bins_done);
-          hypotheses[ring_ctx]   <= records.record.hypotheses;
-          accesses[ring_ctx]     <= records.record.accesses;
+          record_count[c] <= 32'(record_event[c]);
+          slot_count[c]   <= 32'(slot_event[c]);
+          bin_count[c]    <= record_event[c] ? bins_added : '0;
+          hypotheses[c]   <= record_event[c] ? hypotheses_added : '0;
+          accesses[c]     <= record_event[c] ? accesses_added : '0;
         end else begin
-          record_count[ring_ctx] <= record_count[ring_ctx] + 32'd1;
-          bin_count[ring_ctx]    <= bin_count[ring_ctx] + 32'(records.record.bins_done);
-          hypotheses[ring_ctx]   <= hypotheses[ring_ctx] + records.record.hypotheses;
-          accesses[ring_ctx]     <= accesses[ring_ctx] + records.record.accesses;
+          if (slot_event[c]) slot_count[c] <= slot_count[c] + 32'd1;
+          if (record_event[c]) begin
+            record_count[c] <= record_count[c] + 32'd1;
+            bin_count[c]    <= bin_count[c] + bins_added;
+            hypotheses[c]   <= hypotheses[c] + hypotheses_added;
+            accesses[c]     <= accesses[c] + accesses_added;
+          end
         end
       end
     end
