@@ -39,6 +39,7 @@ module sbk_regs_checker
     input logic [CTX_W-1:0]                   ring_ctx,
     input logic                               ring_fire,
     input logic                               ring_failed,
+    input logic                               sums_ready,
     input logic [  CTX-1:0][ RING_BASE_W-1:0] ring_base,
     input logic [  CTX-1:0][ RING_SIZE_W-1:0] size_used,
     input logic [  CTX-1:0][RING_COUNT_W-1:0] ring_head,
@@ -220,6 +221,10 @@ module sbk_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) ring_start |-> !ring_busy)
   else $error("sbk_regs: ring write started with another in flight");
 
+  assert_sums_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_fire |-> sums_ready)
+  else $error("sbk_regs: record counters committed before their sums were added");
+
   assert_ready_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) record_ready |-> ring_fire)
   else $error("sbk_regs: record taken before its ring entry was written");
@@ -373,6 +378,7 @@ bind sbk_regs sbk_regs_checker #(
     .ring_ctx(ring_ctx),
     .ring_fire(record_fire),
     .ring_failed(ring_failed),
+    .sums_ready(sum_phase == 2'd3),
     .ring_base(ring_base),
     .size_used(size_used),
     .ring_head(ring_head),
