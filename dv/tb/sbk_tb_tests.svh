@@ -76,6 +76,14 @@ class sbk_test_runner;
       "regs_map":        test_regs_map();
       "regs_rings":      test_regs_rings();
       "regs_ring_error": test_regs_ring_error();
+      "sched_shares":    test_sched_shares();
+      "sched_priority":  test_sched_priority();
+      "sched_abort":     test_sched_abort();
+      "sched_timeout":   test_sched_timeout();
+      "sched_partition": test_sched_partition();
+      "sched_mix":       test_sched_mix();
+      "sched_isolation": test_sched_isolation();
+      "sched_ring_full": test_sched_ring_full();
       "share":           test_share();
       "priority":        test_priority();
       "isolation_abort": test_isolation("abort");
@@ -92,13 +100,17 @@ class sbk_test_runner;
       "ring_wrap":       test_ring_wrap();
       "flush_full_ring": test_flush_full_ring();
       "ring_error":      test_ring_error();
+      "reset_ring_write": test_reset_ring_write();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
     finish();
   endtask
 
+  // The front end goes quiet first, because a sample still crossing when the
+  // simulation stops leaves the FIFO checker's visibility property open.
   task automatic finish();
+    if (!offload) env.fe.source = null;
     repeat (100) @(posedge env.sys.core_clk);
     checks += env.sb.records_checked;
     if (env.sb.outstanding() != 0)

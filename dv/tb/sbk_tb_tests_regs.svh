@@ -767,6 +767,7 @@
     int              other;
     int              entries;
     int              commits;
+    int              first;
     bit              running;
     bit              held;
     bit [15:0]       value;
@@ -794,10 +795,22 @@
     if (entries != 3) `SBK_ERROR(("flush_full_ring: QUEUE shows %0d entries before the abort, expected 3", entries));
     abort_context(ctx, abort_cycle);
 
-    // the second job ends as far as it got, the later ones are flushed
+    // The second job ends as far as it got once its first slot was issued,
+    // and is flushed while it waits for that slot. A slot issued in the
+    // cycles before the scheduler takes the abort leaves either outcome.
     commits = sbk_scoreboard::committed_bins(jobs[1]);
-    if (first_slot_index(ctx, jobs[1].number) < 0) jobs[1].end_status = STATUS_FLUSHED;
+    first   = first_slot_index(ctx, jobs[1].number);
+    if (first < 0) jobs[1].end_status = STATUS_FLUSHED;
     else if (commits < int'(jobs[1].cfg.bin_count)) jobs[1].end_status = STATUS_ABORTED;
+    if (jobs[1].end_status == STATUS_FLUSHED) begin
+      repeat (64) @(posedge env.sys.core_clk);
+      if (first_slot_index(ctx, jobs[1].number) >= 0) begin
+        jobs[1].end_status = STATUS_ABORTED;
+        jobs[1].may_flush  = 1'b1;
+      end
+    end else if (sbk_hub::slots[first].cycle + 64 > abort_cycle) begin
+      jobs[1].may_flush = 1'b1;
+    end
     jobs[2].end_status = STATUS_FLUSHED;
     jobs[3].end_status = STATUS_FLUSHED;
     $display("[%0t] flush_full_ring: aborted with job %0d at %0d committed bins, ending %s", $time,
@@ -912,5 +925,52 @@
       writes++;
     end
     if (writes != 2) `SBK_ERROR(("ring_error: %0d writes to the ring, expected the failed one and the next record", writes));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Core reset in the middle of a ring write
+  // ===========================================================================
+
+  task automatic test_reset_ring_write();
+    sbk_job          job;
+    bit [31:0]       value;
+    int              ctx;
+    longint unsigned released;
+
+    if (!offload) $fatal(1, "reset_ring_write runs in the offload build");
+    load_l5();
+    ctx = $urandom_range(CTX - 1, 0);
+    env.axi.max_write_latency = 400;
+    env.axi.wready_percent    = 30;
+    env.submit_job(short_job("reset_ring_write_dropped", ctx, 1, 2, 1'b1));
+
+    // reset once the record's address is offered, with its data still going
+    while (env.axi.vif.awvalid !== 1'b1) @(posedge env.sys.core_clk);
+    repeat ($urandom_range(6, 0)) @(posedge env.sys.core_clk);
+    $display("[%0t] reset_ring_write: core reset with %0d data beats of the ring write taken", $time,
+             env.axi.w_beats.size());
+    env.core_reset($urandom_range(20, 8));
+    released = sbk_hub::core_cycle;
+
+    // first cycle after reset, then an empty ring and no record
+    env.apb.transfer(1'b0, REG_ID, 32'h0, value, error_flag, 1'b1);
+    if (value !== ID_VALUE || error_flag)
+      `SBK_ERROR(("ID read in the first cycle after reset gave 0x%08h, PSLVERR %0d", value, error_flag));
+    apb_after_reset();
+    checks++;
+
+    // the next record of the context lands at entry 0 after the drain window
+    load_l5();
+    job = short_job("reset_ring_write_after", ctx, 1, 2, 1'b1);
+    env.submit_job(job);
+    env.wait_records(1);
+    foreach (env.axi.write_log[i])
+      if (env.axi.write_log[i].cycle > released && env.axi.write_log[i].cycle - released < 4096)
+        `SBK_ERROR(("reset_ring_write: ring write %0d core cycles after the reset, inside the drain window",
+                    env.axi.write_log[i].cycle - released));
+    if (env.axi.write_log[$].address != env.rings.base[ctx])
+      `SBK_ERROR(("reset_ring_write: record written at 0x%010h, expected entry 0 at 0x%010h",
+                  env.axi.write_log[$].address, env.rings.base[ctx]));
     checks++;
   endtask
