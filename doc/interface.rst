@@ -582,13 +582,13 @@ order can occur and software must accept both.
                                 status, and the abort flushes the entries
                                 behind it. With no job running and no entry
                                 queued the abort does nothing
-   ABORT and a job's first      A job whose first slot is issued before the
-   slot                         scheduler takes the abort ends ABORTED, and one
-                                still waiting for its first slot, for example
-                                behind a full ring, ends FLUSHED. Because an
-                                ABORT write completes before the abort is
-                                taken, the order of the write and a slot issued
-                                in those cycles is free
+   ABORT and a job's begin      The job that QUEUE bit 4 shows running when the
+                                scheduler takes the abort ends ABORTED, even
+                                before its first slot (for example behind a
+                                full ring), and the entries behind it end
+                                FLUSHED. Because an ABORT write completes
+                                before the abort is taken, the order of the
+                                write and a job's begin in those cycles is free
    ABORT and a full ring        The ABORTED and FLUSHED records wait for ring
                                 entries like any record, each one in queue
                                 order, while the other contexts go on
