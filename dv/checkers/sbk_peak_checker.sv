@@ -120,6 +120,7 @@ module sbk_peak_checker
   assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> !running[start_tag.ctx])
   else $error("sbk_peak: job start for context %0d with a job running", start_tag.ctx);
 
+  // A flushed entry never started, so it ends with no job of its context running
   assert_end_once :
   assert property (
     @(posedge clk) disable iff (!rst_n)

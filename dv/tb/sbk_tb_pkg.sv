@@ -27,6 +27,22 @@ package sbk_tb_pkg;
   import "DPI-C" function int          sbk_model_bin_retried(input int bin);
   import "DPI-C" function int unsigned sbk_model_noise_mean();
 
+`ifdef SBK_REG_HEADER
+  // Register header as software sees it
+  import "DPI-C" function int          sbk_header_global(input string name);
+  import "DPI-C" function int          sbk_header_context(input string name);
+  import "DPI-C" function int unsigned sbk_header_mask(input string name);
+  import "DPI-C" function int unsigned sbk_header_value(input string name);
+  import "DPI-C" function int          sbk_header_block(input int ctx);
+  import "DPI-C" function int          sbk_header_ring_word(input int ctx, input int entry, input int word);
+  import "DPI-C" function int          sbk_header_ring_entries(input int log2_size, input int offload);
+  import "DPI-C" function int          sbk_header_ring_full(input int head, input int tail, input int log2_size,
+                                                            input int offload);
+  import "DPI-C" function int unsigned sbk_header_entry_address(input int unsigned base_hi,
+                                                                input int unsigned base_lo, input int entry,
+                                                                input int high);
+`endif
+
   // ===========================================================================
   // Register map
   // ===========================================================================
@@ -38,11 +54,13 @@ package sbk_tb_pkg;
   localparam bit [15:0] REG_CODE_DATA    = 16'h010;
   localparam bit [15:0] REG_IRQ_STATUS   = 16'h014;
   localparam bit [15:0] REG_IRQ_ENABLE   = 16'h018;
+  localparam bit [15:0] REG_VERSION      = 16'h01C;
   localparam bit [15:0] REG_CAPTURE      = 16'h020;
   localparam bit [15:0] REG_SLOT_STATUS  = 16'h024;
   localparam bit [15:0] REG_SLOT0_FIRST  = 16'h028;
   localparam bit [15:0] REG_SLOT1_FIRST  = 16'h02C;
   localparam bit [15:0] REG_DROPPED      = 16'h030;
+  localparam bit [15:0] REG_CONTROL      = 16'h040;
 
   localparam bit [15:0] CTX_BASE         = 16'h100;
   localparam bit [15:0] CTX_STRIDE       = 16'h100;

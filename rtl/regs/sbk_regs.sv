@@ -8,16 +8,16 @@ module sbk_regs
 #(
     parameter bit RECEIVER = 1'b1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-           sbk_apb_if.slave              apb,
-           sbk_submit_if.regs            submit,
-           sbk_code_if.regs              code,
-           sbk_capture_if.regs           capture,
-           sbk_record_if.sink            records,
-           sbk_ctx_if.regs               contexts,
-           sbk_axi_wr_if.master          axi_wr,
-    output logic               [CTX-1:0] irq
+    input  logic                          clk,
+    input  logic                          rst_n,
+           sbk_apb_if.slave               apb,
+           sbk_submit_if.regs             submit,
+           sbk_code_if.regs               code,
+           sbk_capture_if.regs            capture,
+           sbk_record_if.sink             records,
+           sbk_ctx_if.regs                contexts,
+           sbk_axi_wr_if.master           axi_wr,
+    output logic                [CTX-1:0] irq
 );
 
   localparam int WORD_ADDR_W = 9;
@@ -65,42 +65,42 @@ module sbk_regs
   // Register state
   // ===========================================================================
 
-  apb_state_e                                          apb_state;
-  logic        [ CODE_SET_W-1:0]                       code_sel_set;
-  logic        [WORD_ADDR_W-1:0]                       code_sel_word;
-  logic        [        CTX-1:0]                       irq_status;
-  logic        [        CTX-1:0]                       irq_enable;
-  logic                                                irq_master;
-  logic        [        CTX-1:0][DESC_WORDS-1:0][31:0] desc_words;
-  logic        [        CTX-1:0][  STATUS_W-1:0]       submit_status;
-  logic        [        CTX-1:0][     JOB_W-1:0]       submit_job;
-  logic        [      CTX_W-1:0]                       submit_ctx;
+  apb_state_e                                              apb_state;
+  logic       [    CODE_SET_W-1:0]                         code_sel_set;
+  logic       [   WORD_ADDR_W-1:0]                         code_sel_word;
+  logic       [           CTX-1:0]                         irq_status;
+  logic       [           CTX-1:0]                         irq_enable;
+  logic                                                    irq_master;
+  logic       [           CTX-1:0][  DESC_WORDS-1:0][31:0] desc_words;
+  logic       [           CTX-1:0][    STATUS_W-1:0]       submit_status;
+  logic       [           CTX-1:0][       JOB_W-1:0]       submit_job;
+  logic       [         CTX_W-1:0]                         submit_ctx;
 
   // context setup
-  logic        [        CTX-1:0][  WEIGHT_W-1:0]       weight;
-  logic        [        CTX-1:0]                       high_priority;
-  logic        [        CTX-1:0][ TIMEOUT_W-1:0]       timeout;
-  logic        [        CTX-1:0][ CODE_SETS-1:0]       code_part;
-  logic        [        CTX-1:0][           1:0]       slot_part;
-  logic        [        CTX-1:0][PAGE_FIELD_W-1:0]     window_first;
-  logic        [        CTX-1:0][PAGE_FIELD_W-1:0]     window_last;
-  logic        [        CTX-1:0]                       abort_pending;
+  logic       [           CTX-1:0][    WEIGHT_W-1:0]       weight;
+  logic       [           CTX-1:0]                         high_priority;
+  logic       [           CTX-1:0][   TIMEOUT_W-1:0]       timeout;
+  logic       [           CTX-1:0][   CODE_SETS-1:0]       code_part;
+  logic       [           CTX-1:0][             1:0]       slot_part;
+  logic       [           CTX-1:0][PAGE_FIELD_W-1:0]       window_first;
+  logic       [           CTX-1:0][PAGE_FIELD_W-1:0]       window_last;
+  logic       [           CTX-1:0]                         abort_pending;
 
   // rings
-  logic        [        CTX-1:0][ RING_BASE_W-1:0]     ring_base;
-  logic        [        CTX-1:0][ RING_SIZE_W-1:0]     ring_size;
-  logic        [        CTX-1:0][RING_COUNT_W-1:0]     ring_head;
-  logic        [        CTX-1:0][RING_COUNT_W-1:0]     ring_tail;
-  logic        [        CTX-1:0]                       ring_error;
-  logic        [        CTX-1:0]                       ring_error_more;
-  logic        [        CTX-1:0][     JOB_W-1:0]       ring_error_job;
+  logic       [           CTX-1:0][ RING_BASE_W-1:0]       ring_base;
+  logic       [           CTX-1:0][ RING_SIZE_W-1:0]       ring_size;
+  logic       [           CTX-1:0][RING_COUNT_W-1:0]       ring_head;
+  logic       [           CTX-1:0][RING_COUNT_W-1:0]       ring_tail;
+  logic       [           CTX-1:0]                         ring_error;
+  logic       [           CTX-1:0]                         ring_error_more;
+  logic       [           CTX-1:0][       JOB_W-1:0]       ring_error_job;
 
   // counters
-  logic        [        CTX-1:0][          31:0]       record_count;
-  logic        [        CTX-1:0][          31:0]       slot_count;
-  logic        [        CTX-1:0][          31:0]       bin_count;
-  logic        [        CTX-1:0][          31:0]       hypotheses;
-  logic        [        CTX-1:0][          31:0]       accesses;
+  logic       [           CTX-1:0][            31:0]       record_count;
+  logic       [           CTX-1:0][            31:0]       slot_count;
+  logic       [           CTX-1:0][            31:0]       bin_count;
+  logic       [           CTX-1:0][            31:0]       hypotheses;
+  logic       [           CTX-1:0][            31:0]       accesses;
 
   // ===========================================================================
   // Held decode
@@ -109,14 +109,14 @@ module sbk_regs
   // Reads and context-block writes complete one cycle after the decode is
   // registered, so the read mux and the write enables start from registers
   // rather than from the late APB inputs.
-  logic                                                held_global;
-  logic                                                held_context;
-  logic                                                held_desc;
-  logic        [      CTX_W-1:0]                       held_ctx;
-  logic        [            7:0]                       held_offset;
-  logic                                                held_write;
-  logic        [ DESC_IDX_W-1:0]                       held_desc_index;
-  logic        [RING_RX_ADDR_W-1:0]                    held_ring_addr;
+  logic                                                    held_global;
+  logic                                                    held_context;
+  logic                                                    held_desc;
+  logic       [         CTX_W-1:0]                         held_ctx;
+  logic       [               7:0]                         held_offset;
+  logic                                                    held_write;
+  logic       [    DESC_IDX_W-1:0]                         held_desc_index;
+  logic       [RING_RX_ADDR_W-1:0]                         held_ring_addr;
 
   assign held_desc_index = held_offset[2+:DESC_IDX_W];
 
@@ -148,15 +148,14 @@ module sbk_regs
   // test is an OR over the bits at and above log2 size, so no comparator
   // sits on the record start path. A tail write that moves the tail past the
   // head therefore leaves the ring full rather than empty.
-  logic                                                ring_busy;
-  logic                                                ring_release;
-  logic        [      CTX_W-1:0]                       ring_ctx;
-  logic        [        CTX-1:0][ RING_SIZE_W-1:0]     size_used;
-  logic        [        CTX-1:0][RING_COUNT_W-1:0]     entry_mask;
-  logic        [        CTX-1:0][RING_COUNT_W-1:0]     occupancy;
-  logic        [        CTX-1:0][RING_COUNT_W:0]       occupancy_after;
-  logic        [        CTX-1:0]                       ring_full;
-  logic        [        CTX-1:0]                       room_after;
+  logic                               ring_busy;
+  logic [CTX_W-1:0]                   ring_ctx;
+  logic [  CTX-1:0][ RING_SIZE_W-1:0] size_used;
+  logic [  CTX-1:0][RING_COUNT_W-1:0] entry_mask;
+  logic [  CTX-1:0][RING_COUNT_W-1:0] occupancy;
+  logic [  CTX-1:0][  RING_COUNT_W:0] occupancy_after;
+  logic [  CTX-1:0]                   ring_full;
+  logic [  CTX-1:0]                   room_after;
 
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
@@ -164,12 +163,12 @@ module sbk_regs
       if (RECEIVER && ring_size[c] > RING_SIZE_W'(RING_RX_LOG2_MAX)) begin
         size_used[c] = RING_SIZE_W'(RING_RX_LOG2_MAX);
       end
-      entry_mask[c]      = ~({RING_COUNT_W{1'b1}} << size_used[c]);
-      occupancy[c]       = ring_head[c] - ring_tail[c];
+      entry_mask[c] = ~({RING_COUNT_W{1'b1}} << size_used[c]);
+      occupancy[c] = ring_head[c] - ring_tail[c];
       occupancy_after[c] = {1'b0, occupancy[c]} +
           (RING_COUNT_W + 1)'(ring_busy && ring_ctx == CTX_W'(c));
-      ring_full[c]       = |(occupancy[c] & ~entry_mask[c]);
-      room_after[c]      = !(|(occupancy_after[c] & ~{1'b0, entry_mask[c]}));
+      ring_full[c] = |(occupancy[c] & ~entry_mask[c]);
+      room_after[c] = !(|(occupancy_after[c] & ~{1'b0, entry_mask[c]}));
     end
   end
 
@@ -177,36 +176,30 @@ module sbk_regs
   // Ring writer
   // ===========================================================================
 
-  logic [ CTX_W-1:0]                   record_ctx;
-  logic                                ring_start;
-  logic                                ring_idle;
-  logic                                ring_done;
-  logic                                ring_failed;
-  logic [RECORD_WORDS-1:0][31:0]       ring_words;
-  logic [RING_COUNT_W-1:0]             start_entry;
-  logic                                ring_read;
-  logic [31:0]                         ring_read_data;
+  logic [       CTX_W-1:0]       record_ctx;
+  logic                          ring_start;
+  logic                          ring_idle;
+  logic                          ring_done;
+  logic                          ring_failed;
+  logic [RECORD_WORDS-1:0][31:0] ring_words;
+  logic [RING_COUNT_W-1:0]       start_entry;
+  logic                          ring_read;
+  logic [            31:0]       ring_read_data;
 
   assign record_ctx  = records.record.ctx;
   assign ring_words  = record_words(records.record);
   assign start_entry = ring_head[record_ctx] & entry_mask[record_ctx];
   assign ring_start  = records.valid && ring_idle && !ring_busy && !ring_full[record_ctx];
 
-  // The busy flag clears a cycle after the writer finishes, so the next
-  // start sees the advanced head.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ring_busy    <= 1'b0;
-      ring_release <= 1'b0;
-      ring_ctx     <= '0;
-    end else begin
-      ring_release <= ring_done;
-      if (ring_start) begin
-        ring_busy <= 1'b1;
-        ring_ctx  <= record_ctx;
-      end else if (ring_release) begin
-        ring_busy <= 1'b0;
-      end
+      ring_busy <= 1'b0;
+      ring_ctx  <= '0;
+    end else if (ring_start) begin
+      ring_busy <= 1'b1;
+      ring_ctx  <= record_ctx;
+    end else if (ring_done) begin
+      ring_busy <= 1'b0;
     end
   end
 
@@ -280,10 +273,11 @@ module sbk_regs
   logic [31:0] slot_status_word;
   logic [31:0] context_word;
 
-  assign build_word   = {15'b0, !RECEIVER, 8'(LOG2_W_MAX), 8'(LOG2_N)};
+  assign build_word = {15'b0, !RECEIVER, 8'(LOG2_W_MAX), 8'(LOG2_N)};
   assign version_word = {16'b0, VERSION_MAJOR, VERSION_MINOR};
-  assign status_word  = {15'b0, ring_busy, ring_full, ring_error, 3'b0, |submit.active,
-                         submit.active};
+  assign status_word = {
+    15'b0, ring_busy, ring_full, ring_error, 3'b0, |submit.active, submit.active
+  };
 
   always_comb begin
     slot_status_word = '0;
@@ -367,18 +361,18 @@ module sbk_regs
   // Access sequencing
   // ===========================================================================
 
-  logic                                 write_submit;
-  logic                                 write_capture;
-  logic                                 write_code;
-  logic                                 code_refused;
-  logic                                 release_refused;
-  logic                                 held_access;
-  logic [RING_WAIT_W-1:0]               ring_wait;
+  logic                   write_submit;
+  logic                   write_capture;
+  logic                   write_code;
+  logic                   code_refused;
+  logic                   release_refused;
+  logic                   held_access;
+  logic [RING_WAIT_W-1:0] ring_wait;
 
-  assign write_submit  = access && apb.pwrite && context_block && offset == ADDR_SUBMIT;
-  assign write_capture = access && apb.pwrite && global_block && offset == ADDR_CAPTURE;
-  assign write_code    = access && apb.pwrite && global_block && offset == ADDR_CODE_DATA;
-  assign held_access   = access && (!apb.pwrite || context_block);
+  assign write_submit    = access && apb.pwrite && context_block && offset == ADDR_SUBMIT;
+  assign write_capture   = access && apb.pwrite && global_block && offset == ADDR_CAPTURE;
+  assign write_code      = access && apb.pwrite && global_block && offset == ADDR_CODE_DATA;
+  assign held_access     = access && (!apb.pwrite || context_block);
 
   assign code_refused    = submit.code_busy[code_sel_set];
   assign release_refused = apb.pwdata[8] && |(apb.pwdata[1:0] & submit.slot_busy);
@@ -580,7 +574,7 @@ module sbk_regs
           ADDR_RING_BASE_HI: ring_base[held_ctx][RING_BASE_W-1:25] <= write_data[RING_BASE_W-26:0];
           ADDR_RING_SIZE:    ring_size[held_ctx] <= write_data[RING_SIZE_W-1:0];
           ADDR_RING_TAIL:    ring_tail[held_ctx] <= write_data[RING_COUNT_W-1:0];
-          default: ;
+          default:           ;
         endcase
       end
 
@@ -635,10 +629,10 @@ module sbk_regs
   // Ring state, interrupts and counters
   // ===========================================================================
 
-  logic             record_fire;
-  logic [CTX-1:0]   ring_room;
-  logic [CTX-1:0]   irq_clear;
-  logic [CTX-1:0]   error_clear;
+  logic           record_fire;
+  logic [CTX-1:0] ring_room;
+  logic [CTX-1:0] irq_clear;
+  logic [CTX-1:0] error_clear;
 
   assign record_fire = records.valid && ring_done;
   assign irq_clear   = write_global && offset == ADDR_IRQ_STATUS ? apb.pwdata[CTX-1:0] : '0;
@@ -683,6 +677,72 @@ module sbk_regs
     end
   end
 
+  // The sums of a record are added over two cycles while its ring write is
+  // in flight, low halves first, and are committed whole when the write
+  // ends. A clear during the write makes the commit take the record alone.
+  localparam int SUMS = 3;
+  localparam int HALF_W = 16;
+
+  logic [SUMS-1:0][    31:0] sum_delta;
+  logic [SUMS-1:0][    31:0] sum_current;
+  logic [SUMS-1:0][HALF_W:0] sum_low;
+  logic [SUMS-1:0][    31:0] sum_total;
+  logic [     1:0]           sum_phase;
+  logic                      sum_cleared;
+  logic                      sum_clear_now;
+
+  assign sum_delta = {
+    records.record.accesses, records.record.hypotheses, 32'(records.record.bins_done)
+  };
+  assign sum_current = {accesses[ring_ctx], hypotheses[ring_ctx], bin_count[ring_ctx]};
+  assign sum_clear_now = counter_clear[ring_ctx];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_phase   <= '0;
+      sum_cleared <= 1'b0;
+      sum_low     <= '0;
+      sum_total   <= '0;
+    end else begin
+      if (ring_start) begin
+        sum_phase   <= 2'd1;
+        sum_cleared <= 1'b0;
+      end else if (ring_busy) begin
+        if (sum_clear_now) sum_cleared <= 1'b1;
+        if (sum_phase != 2'd3) sum_phase <= sum_phase + 1'b1;
+      end
+
+      for (int i = 0; i < SUMS; i++) begin
+        if (sum_phase == 2'd1) begin
+          sum_low[i] <= {1'b0, sum_current[i][HALF_W-1:0]} + {1'b0, sum_delta[i][HALF_W-1:0]};
+        end
+        if (sum_phase == 2'd2) begin
+          sum_total[i] <= {
+            sum_current[i][31:HALF_W] + sum_delta[i][31:HALF_W] + HALF_W'(sum_low[i][HALF_W]),
+            sum_low[i][HALF_W-1:0]
+          };
+        end
+      end
+    end
+  end
+
+  // Events counted by one are registered first, so each increment starts
+  // from registers with no context select in front of its carry chain.
+  logic [CTX-1:0] record_event;
+  logic [CTX-1:0] slot_event;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_event <= '0;
+      slot_event   <= '0;
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        record_event[c] <= record_fire && ring_ctx == CTX_W'(c);
+        slot_event[c]   <= contexts.slot_valid && contexts.slot_ctx == CTX_W'(c);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_count <= '0;
@@ -693,30 +753,26 @@ module sbk_regs
     end else begin
       for (int c = 0; c < CTX; c++) begin
         if (counter_clear[c]) begin
-          record_count[c] <= '0;
-          slot_count[c]   <= '0;
+          record_count[c] <= 32'(record_event[c]);
+          slot_count[c]   <= 32'(slot_event[c]);
           bin_count[c]    <= '0;
           hypotheses[c]   <= '0;
           accesses[c]     <= '0;
+        end else begin
+          if (slot_event[c]) slot_count[c] <= slot_count[c] + 32'd1;
+          if (record_event[c]) record_count[c] <= record_count[c] + 32'd1;
         end
       end
 
-      if (contexts.slot_valid) begin
-        slot_count[contexts.slot_ctx] <= counter_clear[contexts.slot_ctx] ? 32'd1 :
-            slot_count[contexts.slot_ctx] + 32'd1;
-      end
-
       if (record_fire) begin
-        if (counter_clear[ring_ctx]) begin
-          record_count[ring_ctx] <= 32'd1;
-          bin_count[ring_ctx]    <= 32'(records.record.bins_done);
-          hypotheses[ring_ctx]   <= records.record.hypotheses;
-          accesses[ring_ctx]     <= records.record.accesses;
+        if (sum_cleared || sum_clear_now) begin
+          bin_count[ring_ctx]  <= sum_delta[0];
+          hypotheses[ring_ctx] <= sum_delta[1];
+          accesses[ring_ctx]   <= sum_delta[2];
         end else begin
-          record_count[ring_ctx] <= record_count[ring_ctx] + 32'd1;
-          bin_count[ring_ctx]    <= bin_count[ring_ctx] + 32'(records.record.bins_done);
-          hypotheses[ring_ctx]   <= hypotheses[ring_ctx] + records.record.hypotheses;
-          accesses[ring_ctx]     <= accesses[ring_ctx] + records.record.accesses;
+          bin_count[ring_ctx]  <= sum_total[0];
+          hypotheses[ring_ctx] <= sum_total[1];
+          accesses[ring_ctx]   <= sum_total[2];
         end
       end
     end
