@@ -339,9 +339,10 @@ several. The other contexts share slots by deficit round robin: a context
 receives its weight in slot credits when its turn comes, spends one credit
 per slot and keeps the turn while it has credits and a job, and loses its
 credits when its queue empties. A held context, or one whose ring is
-full, is skipped and keeps its credits, and so is a context whose job has
-no slot to issue while it waits for its last bins to commit. On its next
-turn the weight is added to the credits kept, up to twice the weight. A
+full, is skipped and keeps its credits, and on its next turn the weight
+is added to the credits kept, up to twice the weight. A context with
+credits whose next slot is not ready yet, while its last bins commit or
+its next queued job begins, keeps the turn, and the slot waits for it. A
 priority job that becomes ready while the sequencer holds a speculative
 bin of another context kills that bin, which runs again later, and the
 context gets its credit back. SLOT_COUNT counts such a bin once when the

@@ -238,9 +238,12 @@ again with the safe schedule, and then the later bins. A command of the
 context that was offered before the kill and taken after it is killed
 again. After the last bin commits the engine ends the job.
 
-A priority job that becomes ready while a speculative bin of another
-context waits in the sequencer kills that bin at once and gives back its
-credit. The bin runs again with the context's next slot. The job ends of
+The turn of deficit round robin stays with a context whose next slot is
+late only because its last bins are committing or its next job is being
+read from the queue, so a job boundary does not move slots between
+contexts. A priority job that becomes ready while a speculative bin of
+another context waits in the sequencer kills that bin at once and gives
+back its credit. The bin runs again with the context's next slot. The job ends of
 all contexts and the flushed entries share the one end port of the peak
 unit, and a context has at most one record in flight.
 

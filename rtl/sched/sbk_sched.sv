@@ -94,6 +94,7 @@ module sbk_sched
   logic        [  CTX-1:0]             job_end_grant;
   logic        [  CTX-1:0]             job_idle;
   logic        [  CTX-1:0]             job_steady;
+  logic        [  CTX-1:0]             job_more;
 
   sbk_desc_t                           ram_desc;
   logic        [JOB_W-1:0]             begin_job;
@@ -142,7 +143,8 @@ module sbk_sched
         .end_fail_bin   (job_end_fail_bin[c]),
         .end_grant      (job_end_grant[c]),
         .idle           (job_idle[c]),
-        .steady         (job_steady[c])
+        .steady         (job_steady[c]),
+        .more           (job_more[c])
     );
 
     assign job_offer_pending[c] = slots.valid && slots.cmd.tag.ctx == CTX_W'(c);
@@ -261,6 +263,7 @@ module sbk_sched
   begin_state_e              begin_state;
   logic         [ CTX_W-1:0] begin_ctx;
   logic         [   CTX-1:0] begin_candidate;
+  logic         [   CTX-1:0] beginning;
   logic                      begin_pick_valid;
   logic         [ CTX_W-1:0] begin_pick;
   logic         [   CTX-1:0] flush_req;
@@ -290,6 +293,12 @@ module sbk_sched
         begin_pick       = CTX_W'(c);
       end
     end
+  end
+
+  // A job read from the queue is still the context's work until it starts
+  always_comb begin
+    for (int c = 0; c < CTX; c++)
+    beginning[c] = begin_state != BEGIN_IDLE && begin_ctx == CTX_W'(c);
   end
 
   assign ram_read      = begin_state == BEGIN_READ;
@@ -440,6 +449,7 @@ module sbk_sched
   logic                           priority_valid;
   logic [CTX_W-1:0]               priority_pick;
   logic                           keep_turn;
+  logic                           hold_turn;
   logic                           next_valid;
   logic [CTX_W-1:0]               next_turn;
   logic                           pick_valid;
@@ -463,9 +473,16 @@ module sbk_sched
     end
 
     // deficit round robin among the others
-    keep_turn  = eligible[turn] && credits[turn] != '0;
+    keep_turn = eligible[turn] && credits[turn] != '0;
+
+    // A context with credits whose next slot is not ready yet, while its
+    // bins drain or its next job begins, keeps the turn and the slot waits
+    // for it. Skipping it would hand it a double turn later.
+    hold_turn = !eligible[turn] && credits[turn] != '0 && !contexts.held[turn] &&
+                contexts.ring_room[turn] &&
+                (job_more[turn] || beginning[turn] || queue_waiting[turn] != flush_count[turn]);
     next_valid = 1'b0;
-    next_turn  = '0;
+    next_turn = '0;
     for (int offset = CTX; offset >= 1; offset--) begin
       if (eligible[turn+CTX_W'(offset)]) begin
         next_valid = 1'b1;
@@ -473,7 +490,7 @@ module sbk_sched
       end
     end
 
-    pick_valid = priority_valid || keep_turn || next_valid;
+    pick_valid = priority_valid || keep_turn || (next_valid && !hold_turn);
     if (priority_valid) pick = priority_pick;
     else if (keep_turn) pick = turn;
     else pick = next_turn;
@@ -571,7 +588,16 @@ module sbk_sched
 
   // A priority job waiting behind a speculative bin kills that bin, which
   // runs again on its context's next turn.
-  assign preempt_fire = slots.waiting && !slots.valid && !preempt_done && priority_valid &&
+  // The priority job is seen a cycle late here, which keeps the engines'
+  // ready logic out of their kill logic.
+  logic priority_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) priority_seen <= 1'b0;
+    else priority_seen <= priority_valid;
+  end
+
+  assign preempt_fire = slots.waiting && !slots.valid && !preempt_done && priority_seen &&
                         !priority_ctx[last_tag.ctx] && !last_tag.noise &&
                         job_steady[last_tag.ctx] && last_tag.job == job_number[last_tag.ctx];
 
@@ -602,7 +628,7 @@ module sbk_sched
   // which holds because two slot decisions are never in adjacent cycles.
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
-      has_work[c]   = !job_idle[c] || queue_waiting[c] != '0;
+      has_work[c]   = !job_idle[c] || beginning[c] || queue_waiting[c] != '0;
       credit_sum[c] = {1'b0, credits[c]} + (CREDIT_W + 1)'(weight[c]);
       credit_cap[c] = (CREDIT_W + 1)'({weight[c], 1'b0});
     end
@@ -686,8 +712,7 @@ module sbk_sched
   // here already counts it.
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
-      flush_req[c] = flush_count[c] != '0 && job_idle[c] &&
-                     !(begin_state != BEGIN_IDLE && begin_ctx == CTX_W'(c));
+      flush_req[c] = flush_count[c] != '0 && job_idle[c] && !beginning[c];
       end_candidate[c] = (job_end_req[c] || flush_req[c]) && contexts.ring_room[c] &&
                          !record_pending[c];
     end

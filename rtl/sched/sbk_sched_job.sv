@@ -62,7 +62,8 @@ module sbk_sched_job
     input  logic                    end_grant,
 
     output logic idle,
-    output logic steady
+    output logic steady,
+    output logic more
 );
 
   localparam int TIMER_W = TIMEOUT_W + 1;
@@ -223,9 +224,19 @@ module sbk_sched_job
   end
 
   assign issue_last = !issue_noise && issue_bin == last_bin;
-  assign ready = running && settle[1] && !kill_req && !draining &&
-                 (issue_noise || issue_bin < bin_limit);
+  // Whether a bin is left is registered. Every write of the issue pointer
+  // or the bin limit also clears settle or sets draining, which cover the
+  // cycle in which the registered flag is stale.
+  logic slot_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot_left <= 1'b0;
+    else slot_left <= running && (issue_noise || issue_bin < bin_limit);
+  end
+
+  assign ready = running && slot_left && settle[1] && !kill_req && !draining;
   assign idle = state == JOB_IDLE;
+  assign more = state == JOB_START || (running && (issue_noise || issue_bin < bin_limit));
   assign steady = running && !kill_req && !draining;
   assign end_req = state == JOB_END;
 
