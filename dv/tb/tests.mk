@@ -69,11 +69,6 @@ $(eval $(call top_test,slot_race,rx,slot_race,50,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,axi_error_busy,ax,axi_error_busy,51,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,axi_error_busy_s52,ax,axi_error_busy,52,SBK_LAYOUT_SIZE))
 
-# Seed 41: a context whose job waits for its last bins to commit is skipped
-# and later takes up to twice its weight in a row, so the weight-4 context
-# has 29 to 35 slots in a 64-slot window against a share of 32, and the
-# weight-2 context 14 to 18 against 16. The requirement allows one slot.
-KNOWN_FAILING += top_ax_share
 
 # Registers, rings and interrupts
 $(eval $(call top_test,reg_map,ax,reg_map,61,SBK_LAYOUT_SIZE))
