@@ -25,10 +25,12 @@ module sbk_sched_check
     output logic            [          1:0]                named_slots
 );
 
-  localparam int STEPS = 12;
+  localparam int STEPS = 13;
   localparam int SHIFT = RATE_FRAC_W - LOG2_NP;
   localparam int HALF_W = RATE_W / 2;
-  localparam int BINS_PROD_W = BIN_W + HALF_W;
+  localparam int BYTE_W = 8;
+  localparam int BYTE_PROD_W = BIN_W + BYTE_W;
+  localparam int LOW_SUM_W = BYTE_PROD_W + BYTE_W + 1;
   localparam int SCALE_W = K_W + 1;
   localparam int SCALE_PROD_W = SCALE_W + HALF_W;
   localparam int SPAN_W = SCALE_W + RATE_W + 1;
@@ -127,7 +129,8 @@ module sbk_sched_check
   // ===========================================================================
 
   logic [      BIN_W-1:0] bins_less;
-  logic [BINS_PROD_W-1:0] bins_low;
+  logic [BYTE_PROD_W-1:0] bins_byte      [4];
+  logic [  LOW_SUM_W-1:0] bins_low;
   logic [     HALF_W-1:0] bins_high;
   logic [     RATE_W-1:0] rate_step;
   logic [       HALF_W:0] rate_last_low;
@@ -142,23 +145,27 @@ module sbk_sched_check
     if (start) bins_less <= (decoded.bin_count == '0) ? '0 : decoded.bin_count - BIN_W'(1);
   end
 
+  // (bins - 1) dr from four byte products, summed over two steps
   always_ff @(posedge clk) begin
     if (step[0]) begin
-      bins_low   <= bins_less * desc.dr[HALF_W-1:0];
-      bins_high  <= bins_less * desc.dr[RATE_W-1:HALF_W];
+      for (int b = 0; b < 4; b++) bins_byte[b] <= bins_less * desc.dr[BYTE_W*b+:BYTE_W];
       start_plus <= {1'b0, desc.start} + (SNAP_IDX_W + 1)'(2);
     end
     if (step[1]) begin
-      rate_step <= {bins_high + HALF_W'(bins_low[BINS_PROD_W-1:HALF_W]), bins_low[HALF_W-1:0]};
+      bins_low  <= LOW_SUM_W'(bins_byte[0]) + {bins_byte[1], BYTE_W'(0)};
+      bins_high <= bins_byte[2] + {bins_byte[3][BYTE_W-1:0], BYTE_W'(0)};
     end
     if (step[2]) begin
+      rate_step <= {bins_high + HALF_W'(bins_low[LOW_SUM_W-1:HALF_W]), bins_low[HALF_W-1:0]};
+    end
+    if (step[3]) begin
       rate_last_low  <= {1'b0, desc.r0[HALF_W-1:0]} + {1'b0, rate_step[HALF_W-1:0]};
       rate_last_high <= desc.r0[RATE_W-1:HALF_W] + rate_step[RATE_W-1:HALF_W];
     end
-    if (step[3]) begin
+    if (step[4]) begin
       rate_last <= {rate_last_high + HALF_W'(rate_last_low[HALF_W]), rate_last_low[HALF_W-1:0]};
     end
-    if (step[4]) begin
+    if (step[5]) begin
       rate_max <= (rate_last > desc.r0) ? rate_last : desc.r0;
       rate_ok <= desc.r0[RATE_W-1:RATE_FRAC_W] == 2'b01 && rate_last[RATE_W-1:RATE_FRAC_W] == 2'b01;
     end
@@ -183,24 +190,24 @@ module sbk_sched_check
     // The full-code-space mode reads B blocks in place of K
     if (step[0])
       blocks_plus <= {1'b0, (desc.mode == MODE_FULL) ? desc.blocks : desc.k} + SCALE_W'(1);
-    if (step[5]) begin
+    if (step[6]) begin
       scale_low  <= blocks_plus * rate_max[HALF_W-1:0];
       scale_high <= blocks_plus * rate_max[RATE_W-1:HALF_W];
     end
-    if (step[6]) begin
+    if (step[7]) begin
       scaled <= {
         (SPAN_W - HALF_W)'(scale_high) + (SPAN_W - HALF_W)'(scale_low[SCALE_PROD_W-1:HALF_W]),
         scale_low[HALF_W-1:0]
       };
     end
-    if (step[7]) begin
+    if (step[8]) begin
       scaled_high <= scaled >> SHIFT;
       borrow      <= rate_max[RATE_FRAC_W-1:0] > {scaled[SHIFT-1:0], LOG2_NP'(0)};
     end
-    if (step[8]) begin
+    if (step[9]) begin
       span <= scaled_high - SPAN_W'(rate_max[RATE_W-1:RATE_FRAC_W]) - SPAN_W'(borrow);
     end
-    if (step[9]) need <= span + NEED_W'(start_plus);
+    if (step[10]) need <= span + NEED_W'(start_plus);
   end
 
   // ===========================================================================
@@ -383,7 +390,7 @@ module sbk_sched_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) status <= SUBMIT_ACCEPTED;
-    else if (step[10]) status <= verdict;
+    else if (step[11]) status <= verdict;
   end
 
 endmodule
