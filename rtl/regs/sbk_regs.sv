@@ -677,106 +677,29 @@ module sbk_regs
     end
   end
 
-  // The sums of a record are added over two cycles while its ring write is
-  // in flight, low halves first, and are committed whole when the write
-  // ends. A clear during the write makes the commit take the record alone.
-  localparam int SUMS = 3;
-  localparam int HALF_W = 16;
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
 
-  logic [SUMS-1:0][    31:0] sum_delta;
-  logic [SUMS-1:0][    31:0] sum_current;
-  logic [SUMS-1:0][HALF_W:0] sum_low;
-  logic [SUMS-1:0][    31:0] sum_total;
-  logic [     1:0]           sum_phase;
-  logic                      sum_cleared;
-  logic                      sum_clear_now;
-
-  assign sum_delta = {
-    records.record.accesses, records.record.hypotheses, 32'(records.record.bins_done)
-  };
-  assign sum_current = {accesses[ring_ctx], hypotheses[ring_ctx], bin_count[ring_ctx]};
-  assign sum_clear_now = counter_clear[ring_ctx];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sum_phase   <= '0;
-      sum_cleared <= 1'b0;
-      sum_low     <= '0;
-      sum_total   <= '0;
-    end else begin
-      if (ring_start) begin
-        sum_phase   <= 2'd1;
-        sum_cleared <= 1'b0;
-      end else if (ring_busy) begin
-        if (sum_clear_now) sum_cleared <= 1'b1;
-        if (sum_phase != 2'd3) sum_phase <= sum_phase + 1'b1;
-      end
-
-      for (int i = 0; i < SUMS; i++) begin
-        if (sum_phase == 2'd1) begin
-          sum_low[i] <= {1'b0, sum_current[i][HALF_W-1:0]} + {1'b0, sum_delta[i][HALF_W-1:0]};
-        end
-        if (sum_phase == 2'd2) begin
-          sum_total[i] <= {
-            sum_current[i][31:HALF_W] + sum_delta[i][31:HALF_W] + HALF_W'(sum_low[i][HALF_W]),
-            sum_low[i][HALF_W-1:0]
-          };
-        end
-      end
-    end
-  end
-
-  // Events counted by one are registered first, so each increment starts
-  // from registers with no context select in front of its carry chain.
-  logic [CTX-1:0] record_event;
-  logic [CTX-1:0] slot_event;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_event <= '0;
-      slot_event   <= '0;
-    end else begin
-      for (int c = 0; c < CTX; c++) begin
-        record_event[c] <= record_fire && ring_ctx == CTX_W'(c);
-        slot_event[c]   <= contexts.slot_valid && contexts.slot_ctx == CTX_W'(c);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_count <= '0;
-      slot_count   <= '0;
-      bin_count    <= '0;
-      hypotheses   <= '0;
-      accesses     <= '0;
-    end else begin
-      for (int c = 0; c < CTX; c++) begin
-        if (counter_clear[c]) begin
-          record_count[c] <= 32'(record_event[c]);
-          slot_count[c]   <= 32'(slot_event[c]);
-          bin_count[c]    <= '0;
-          hypotheses[c]   <= '0;
-          accesses[c]     <= '0;
-        end else begin
-          if (slot_event[c]) slot_count[c] <= slot_count[c] + 32'd1;
-          if (record_event[c]) record_count[c] <= record_count[c] + 32'd1;
-        end
-      end
-
-      if (record_fire) begin
-        if (sum_cleared || sum_clear_now) begin
-          bin_count[ring_ctx]  <= sum_delta[0];
-          hypotheses[ring_ctx] <= sum_delta[1];
-          accesses[ring_ctx]   <= sum_delta[2];
-        end else begin
-          bin_count[ring_ctx]  <= sum_total[0];
-          hypotheses[ring_ctx] <= sum_total[1];
-          accesses[ring_ctx]   <= sum_total[2];
-        end
-      end
-    end
-  end
+  sbk_regs_counters u_counters (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (counter_clear),
+      .ring_start       (ring_start),
+      .ring_busy        (ring_busy),
+      .ring_ctx         (ring_ctx),
+      .record_fire      (record_fire),
+      .bins_done        (records.record.bins_done),
+      .record_hypotheses(records.record.hypotheses),
+      .record_accesses  (records.record.accesses),
+      .slot_valid       (contexts.slot_valid),
+      .slot_ctx         (contexts.slot_ctx),
+      .record_count     (record_count),
+      .slot_count       (slot_count),
+      .bin_count        (bin_count),
+      .hypotheses       (hypotheses),
+      .accesses         (accesses)
+  );
 
   assign records.ready      = ring_done;
   assign contexts.ring_room = ring_room;
