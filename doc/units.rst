@@ -251,9 +251,10 @@ The registers decode APB, hold the descriptor staging words and the
 context setup, pass submissions to the scheduler and wait for its answer,
 write code words to the sequencer, pass capture commands to the ingest,
 and write every record into its context's result ring. ``sbk_regs`` holds
-the register file and the ring state, ``sbk_regs_ring_rx`` the on-chip
-rings of the receiver build and ``sbk_regs_ring_ax`` the AXI4 ring writer
-of the offload build.
+the register file and the ring state, ``sbk_regs_counters`` the
+per-context counters, ``sbk_regs_ring_rx`` the on-chip rings of the
+receiver build and ``sbk_regs_ring_ax`` the AXI4 ring writer of the
+offload build.
 
 An access is decoded from the APB inputs in its first cycle, and the
 decode is registered. Reads and context-block writes take effect in the
@@ -284,4 +285,6 @@ cycle, during which the staged word waits. The writer of the offload build
 computes the entry address, then drives the address and the first data
 beat together and advances each channel on its own handshake, and waits
 for the write response. It issues no write for 4,096 cycles after reset
-and drops any response meanwhile.
+and drops any response meanwhile. The counters add a record's 32-bit sums
+over two cycles while its ring write is in flight, low halves first, and
+commit them when the write ends.
