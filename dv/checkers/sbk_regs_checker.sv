@@ -378,7 +378,7 @@ bind sbk_regs sbk_regs_checker #(
     .ring_ctx(ring_ctx),
     .ring_fire(record_fire),
     .ring_failed(ring_failed),
-    .sums_ready(u_counters.sum_phase == 2'd3),
+    .sums_ready(u_counters.sum_phase == 3'd4),
     .ring_base(ring_base),
     .size_used(size_used),
     .ring_head(ring_head),

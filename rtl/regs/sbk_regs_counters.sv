@@ -24,17 +24,21 @@ module sbk_regs_counters
     output logic [  CTX-1:0][31:0] accesses
 );
 
-  // The sums of a record are added over two cycles while its ring write is
-  // in flight, low halves first, and are committed whole when the write
-  // ends. A clear during the write makes the commit take the record alone.
+  // The sums of a record are formed while its ring write is in flight: the
+  // context's counters are selected in one cycle, then the low and high
+  // halves are added in the next two, and the result is committed whole
+  // when the write ends. A clear during the write makes the commit take
+  // the record alone.
   localparam int SUMS = 3;
   localparam int HALF_W = 16;
+  localparam logic [2:0] SUM_READY = 3'd4;
 
   logic [SUMS-1:0][    31:0] sum_delta;
   logic [SUMS-1:0][    31:0] sum_current;
+  logic [SUMS-1:0][    31:0] sum_base;
   logic [SUMS-1:0][HALF_W:0] sum_low;
   logic [SUMS-1:0][    31:0] sum_total;
-  logic [     1:0]           sum_phase;
+  logic [     2:0]           sum_phase;
   logic                      sum_cleared;
   logic                      sum_clear_now;
 
@@ -46,24 +50,27 @@ module sbk_regs_counters
     if (!rst_n) begin
       sum_phase   <= '0;
       sum_cleared <= 1'b0;
+      sum_base    <= '0;
       sum_low     <= '0;
       sum_total   <= '0;
     end else begin
       if (ring_start) begin
-        sum_phase   <= 2'd1;
+        sum_phase   <= 3'd1;
         sum_cleared <= 1'b0;
       end else if (ring_busy) begin
         if (sum_clear_now) sum_cleared <= 1'b1;
-        if (sum_phase != 2'd3) sum_phase <= sum_phase + 1'b1;
+        if (sum_phase != SUM_READY) sum_phase <= sum_phase + 1'b1;
       end
 
+      if (sum_phase == 3'd1) sum_base <= sum_current;
+
       for (int i = 0; i < SUMS; i++) begin
-        if (sum_phase == 2'd1) begin
-          sum_low[i] <= {1'b0, sum_current[i][HALF_W-1:0]} + {1'b0, sum_delta[i][HALF_W-1:0]};
+        if (sum_phase == 3'd2) begin
+          sum_low[i] <= {1'b0, sum_base[i][HALF_W-1:0]} + {1'b0, sum_delta[i][HALF_W-1:0]};
         end
-        if (sum_phase == 2'd2) begin
+        if (sum_phase == 3'd3) begin
           sum_total[i] <= {
-            sum_current[i][31:HALF_W] + sum_delta[i][31:HALF_W] + HALF_W'(sum_low[i][HALF_W]),
+            sum_base[i][31:HALF_W] + sum_delta[i][31:HALF_W] + HALF_W'(sum_low[i][HALF_W]),
             sum_low[i][HALF_W-1:0]
           };
         end
