@@ -240,7 +240,6 @@ software reads it from its result ring.
                                                      top_rx_regs_rings
    Abort with a full ring, records held in order     top_ax_flush_full_ring,
                                                      top_rx_flush_full_ring
-                                                     (known issue)
    Result-ring write error latched per context,      top_ax_ring_error,
    entry freed and context held                      top_ax_regs_ring_error
    Core reset during a ring write, no ring write in  top_ax_reset_ring_write

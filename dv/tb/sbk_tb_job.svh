@@ -183,7 +183,7 @@ class sbk_job;
   int              fail_bin;
   bit              expect_retry;
   sbk_status_e     end_status = STATUS_OK;
-  bit              may_flush;
+  bit              abort_or_flush;
   longint unsigned submit_cycle;
   longint unsigned record_cycle;
   bit [31:0]       expected[RECORD_WORDS];

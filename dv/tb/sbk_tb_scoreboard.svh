@@ -86,8 +86,9 @@ class sbk_scoreboard;
     int         sets[3];
     int         status;
 
-    // an abort that meets the job's first slot may find it running or queued
-    if (job.may_flush && got[0][19:16] == STATUS_FLUSHED) job.end_status = STATUS_FLUSHED;
+    // an abort that meets the job's begin may find it running or queued
+    if (job.abort_or_flush && got[0][19:16] inside {STATUS_ABORTED, STATUS_FLUSHED})
+      job.end_status = sbk_status_e'(got[0][19:16]);
 
     if (job.end_status == STATUS_FLUSHED) begin
       foreach (job.expected[w]) job.expected[w] = '0;

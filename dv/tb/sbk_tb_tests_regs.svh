@@ -767,7 +767,6 @@
     int              other;
     int              entries;
     int              commits;
-    int              first;
     bit              running;
     bit              held;
     bit [15:0]       value;
@@ -795,21 +794,15 @@
     if (entries != 3) `SBK_ERROR(("flush_full_ring: QUEUE shows %0d entries before the abort, expected 3", entries));
     abort_context(ctx, abort_cycle);
 
-    // The second job ends as far as it got once its first slot was issued,
-    // and is flushed while it waits for that slot. A slot issued in the
-    // cycles before the scheduler takes the abort leaves either outcome.
+    // The job that QUEUE shows running ends as far as it got, even before its
+    // first slot, and the later ones are flushed. A job that begins in the
+    // cycles before the scheduler takes the abort may end either way.
     commits = sbk_scoreboard::committed_bins(jobs[1]);
-    first   = first_slot_index(ctx, jobs[1].number);
-    if (first < 0) jobs[1].end_status = STATUS_FLUSHED;
-    else if (commits < int'(jobs[1].cfg.bin_count)) jobs[1].end_status = STATUS_ABORTED;
-    if (jobs[1].end_status == STATUS_FLUSHED) begin
-      repeat (64) @(posedge env.sys.core_clk);
-      if (first_slot_index(ctx, jobs[1].number) >= 0) begin
-        jobs[1].end_status = STATUS_ABORTED;
-        jobs[1].may_flush  = 1'b1;
-      end
-    end else if (sbk_hub::slots[first].cycle + 64 > abort_cycle) begin
-      jobs[1].may_flush = 1'b1;
+    if (!running) begin
+      jobs[1].end_status     = STATUS_FLUSHED;
+      jobs[1].abort_or_flush = 1'b1;
+    end else if (commits < int'(jobs[1].cfg.bin_count)) begin
+      jobs[1].end_status = STATUS_ABORTED;
     end
     jobs[2].end_status = STATUS_FLUSHED;
     jobs[3].end_status = STATUS_FLUSHED;

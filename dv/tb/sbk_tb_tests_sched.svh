@@ -690,7 +690,7 @@
     int              weights[CTX];
     int              programmed[CTX];
     int              shares[CTX];
-    int              reference[$];
+    int              expected_owners[$];
     int              observed[$];
     int              low[CTX];
     int              high[CTX];
@@ -770,8 +770,8 @@
       `SBK_ERROR(("share: only %0d consecutive slots with every context backlogged, 128 needed", best_length));
 
     // windows of the reference and of the run
-    drr_sequence(weights, 64 * 8, reference);
-    window_range(reference, 64, low, high);
+    drr_sequence(weights, 64 * 8, expected_owners);
+    window_range(expected_owners, 64, low, high);
     for (int i = best_first; i < best_first + best_length; i++) observed.push_back(int'(sbk_hub::slots[i].tag.ctx));
     window_range(observed, 64, seen_low, seen_high);
     owners = "";

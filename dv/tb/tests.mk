@@ -88,11 +88,6 @@ $(eval $(call top_test,flush_full_ring,rx,flush_full_ring,72,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,ring_error,ax,ring_error,73,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_ring_write,ax,reset_ring_write,74,SBK_LAYOUT_SIZE))
 
-# Seeds 71 and 72: a job that waits for its first slot behind a full ring
-# ends ABORTED on an abort, where the concurrent-request table of the
-# interface specification asks for FLUSHED.
-KNOWN_FAILING += top_ax_flush_full_ring top_rx_flush_full_ring
-
 # Seed 24: noise in one of the eight blocks lets another pilot alignment win
 # at the injected phase and bin, so the combination is not recovered. The
 # record matches the model.

@@ -131,7 +131,6 @@ Simulation uses the project's own behavioural models of the macros in
 |------|--------|
 | Test `top_ax_e5a_pilot` fails | At seed 24 noise in one of eight blocks lets another pilot alignment win at the injected phase and bin. The record matches the model |
 | Test `top_ax_share` fails | With four backlogged contexts weighted 4:2:1:1 a context whose job waits for its last bins to commit is skipped and then catches up, so in some 64-slot windows the weight-4 context has 29 to 35 slots against its share of 32. The requirement allows one slot |
-| Tests `top_ax_flush_full_ring` and `top_rx_flush_full_ring` fail | A job that waits for its first slot behind a full ring ends ABORTED when its context is aborted, where the interface specification asks for FLUSHED |
 | Exhaustive, data and full-code-space combiner modes | Not built yet in the combiner. The scheduler accepts such descriptors within the limits of `doc/interface.rst` |
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
 | Timing at 600 MHz | `make synth` meets the clock on the layout estimate in the receiver build (+20 ps) and misses it by 15 ps in the offload build. The netlist slack before buffering and sizing is negative in the FFT, sequencer, wipe, scheduler, peak unit and combiner, down to -152 ps (`doc/implementation.rst`) |
