@@ -252,66 +252,53 @@ class sbk_env;
     expected_combination(job, signal, tier);
   endfunction
 
-  // Lowest hypothesis index whose chips equal the signal's, up to one sign.
-  // Short K can leave several alignments with the same chips, and ties keep
-  // the lowest index. The sign pairs of one alignment are taken as adjacent
-  // indices, as the transaction model numbers them.
+  // Lowest hypothesis index equivalent to the signal, that is with the same
+  // chips over the K blocks up to one overall sign. Equivalent hypotheses tie
+  // on every sample and the tie keeps the lowest index. Sign pairs are taken
+  // in the order of the combiner's hypothesis index.
   function void expected_combination(sbk_job job, sbk_signal signal, longint tier);
-    int n_data;
-    int n_pilot;
-    int k_blocks;
-    int true_pilot[K_MAX];
-    int true_data[K_MAX];
-    int pairs_a[4];
-    int pairs_b[4];
-    int pair_count;
+    sbk_mode_e mode;
+    int        n_data;
+    int        n_pilot;
+    int        k_blocks;
+    int        injected[2 * K_MAX];
+    int        candidate[2 * K_MAX];
+    int        count;
+    bit [1:0]  pair_bits[4];
+    int        pair_count;
 
+    mode     = sbk_mode_e'(job.cfg.mode);
     n_data   = signal.data_code.secondary_length();
     n_pilot  = signal.pilot_code.secondary_length();
     k_blocks = int'(job.cfg.k);
+    foreach (injected[i]) injected[i] = 0;
     for (int k = 0; k < k_blocks; k++) begin
-      true_pilot[k] = signal.pilot_code.secondary_chip(sbk_signal::modulo(tier + k, n_pilot));
-      true_data[k]  = signal.data_code.secondary_chip(sbk_signal::modulo(tier + k, n_data))
-                    * signal.nav_sign(sbk_signal::floor_div(tier + k, n_data));
+      injected[k]            = signal.pilot_code.secondary_chip(sbk_signal::modulo(tier + k, n_pilot));
+      injected[k_blocks + k] = signal.data_code.secondary_chip(sbk_signal::modulo(tier + k, n_data))
+                             * signal.nav_sign(sbk_signal::floor_div(tier + k, n_data));
     end
+    count = (mode == MODE_DUAL) ? 2 * k_blocks : k_blocks;
 
-    pairs_a    = '{1, -1, 1, -1};
-    pairs_b    = '{1, -1, -1, 1};
-    pair_count = (job.cfg.mode == MODE_DUAL) ? 4 : 1;
+    // bits 17:16 of (+1, +1), (-1, -1), (+1, -1), (-1, +1)
+    pair_bits  = '{2'b00, 2'b11, 2'b10, 2'b01};
+    pair_count = (mode == MODE_DUAL) ? 4 : 1;
     job.truth.combination = '0;
     job.truth.crossing    = 1'b0;
 
     for (int q = 0; q < n_pilot; q++) begin
       for (int pair = 0; pair < pair_count; pair++) begin
-        int d;
-        bit crossing;
-        bit same;
-        bit opposite;
-        d        = q % n_data;
-        crossing = (d + k_blocks - 1 >= n_data);
+        bit [31:0] combination;
+        bit        crossing;
+        crossing = (q % n_data + k_blocks - 1 >= n_data);
         if (pair >= 2 && !crossing) continue;
-        same     = 1'b1;
-        opposite = 1'b1;
-        for (int k = 0; k < k_blocks; k++) begin
-          int pilot_chip;
-          int data_chip;
-          pilot_chip = signal.pilot_code.secondary_chip((q + k) % n_pilot);
-          same     &= (pilot_chip == true_pilot[k]);
-          opposite &= (pilot_chip == -true_pilot[k]);
-          if (job.cfg.mode == MODE_DUAL) begin
-            data_chip = (d + k < n_data) ? pairs_a[pair] * signal.data_code.secondary_chip(d + k)
-                                         : pairs_b[pair] * signal.data_code.secondary_chip(d + k - n_data);
-            same     &= (data_chip == true_data[k]);
-            opposite &= (data_chip == -true_data[k]);
-          end
-        end
-        if (same || opposite) begin
-          job.truth.combination[15:0] = 16'(q);
-          if (job.cfg.mode == MODE_DUAL) begin
-            job.truth.combination[16] = (pairs_a[pair] < 0);
-            job.truth.combination[17] = (pairs_b[pair] < 0);
-          end
-          job.truth.crossing = crossing;
+        combination        = '0;
+        combination[15:0]  = 16'(q);
+        combination[17:16] = pair_bits[pair];
+        void'(sbk_scoreboard::hypothesis_chips(signal.data_code, signal.pilot_code, mode, k_blocks,
+                                               combination, candidate));
+        if (sbk_scoreboard::distance_up_to_sign(injected, candidate, count) == 0) begin
+          job.truth.combination = combination;
+          job.truth.crossing    = crossing;
           return;
         end
       end

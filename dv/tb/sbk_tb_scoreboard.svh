@@ -174,7 +174,59 @@ class sbk_scoreboard;
     return (distance < NP - distance) ? distance : NP - distance;
   endfunction
 
-  // The strongest peak must sit on the injected bin, phase and combination
+  // ===========================================================================
+  // Recovery of the injected signal
+  // ===========================================================================
+
+  // Secondary chips that a hypothesis applies to the K blocks, pilot blocks
+  // first and then, in dual mode, the data blocks with their signs
+  static function int hypothesis_chips(sbk_code_set data_code, sbk_code_set pilot_code,
+                                       sbk_mode_e mode, int k_blocks, bit [31:0] combination,
+                                       output int chips[2 * K_MAX]);
+    int q;
+    int d;
+    int n_data;
+    int n_pilot;
+    int sign_a;
+    int sign_b;
+
+    q       = int'(combination[15:0]);
+    n_pilot = pilot_code.secondary_length();
+    foreach (chips[i]) chips[i] = 0;
+    for (int k = 0; k < k_blocks; k++) chips[k] = pilot_code.secondary_chip((q + k) % n_pilot);
+    if (mode != MODE_DUAL) return k_blocks;
+
+    n_data = data_code.secondary_length();
+    d      = q % n_data;
+    sign_a = combination[16] ? -1 : 1;
+    sign_b = combination[17] ? -1 : 1;
+    for (int k = 0; k < k_blocks; k++)
+      chips[k_blocks + k] = (d + k < n_data) ? sign_a * data_code.secondary_chip(d + k)
+                                             : sign_b * data_code.secondary_chip(d + k - n_data);
+    return 2 * k_blocks;
+  endfunction
+
+  // Chips that differ, or that agree when fewer, because |S|^2 cannot tell an
+  // overall sign. Zero means the two hypotheses are equivalent.
+  static function int distance_up_to_sign(int a[2 * K_MAX], int b[2 * K_MAX], int count);
+    int differ;
+    differ = 0;
+    for (int i = 0; i < count; i++) differ += (a[i] != b[i]);
+    return (differ < count - differ) ? differ : count - differ;
+  endfunction
+
+  static function string chip_text(int chips[2 * K_MAX], int count, int k_blocks);
+    string text;
+    text = "";
+    for (int i = 0; i < count; i++) begin
+      if (i == k_blocks) text = {text, " "};
+      text = {text, (chips[i] < 0) ? "1" : "0"};
+    end
+    return text;
+  endfunction
+
+  // The strongest peak must sit on the injected bin and phase, with the
+  // lowest combination equivalent to the injected one
   function void check_truth(sbk_job job);
     int        bin;
     int        phase;
@@ -192,10 +244,34 @@ class sbk_scoreboard;
               "combination 0x%08h (peak count %0d)"},
              test_name, seed, job.ctx, job.number, job.truth.bin, job.truth.phase,
              job.truth.combination, bin, phase, combination, job.got[0][23:20]));
+      show_chips(job, combination);
     end else begin
       $display("[%0t] %s: injected bin %0d phase %0d combination 0x%08h recovered",
                $time, test_name, bin, phase, combination);
     end
+  endfunction
+
+  // Chip patterns of the expected and reported combinations, for triage
+  function void show_chips(sbk_job job, bit [31:0] combination);
+    sbk_code_set data_code;
+    sbk_code_set pilot_code;
+    sbk_mode_e   mode;
+    int          expected[2 * K_MAX];
+    int          reported[2 * K_MAX];
+    int          count;
+    int          k_blocks;
+
+    mode       = sbk_mode_e'(job.cfg.mode);
+    k_blocks   = int'(job.cfg.k);
+    data_code  = job.sets[job.cfg.data_set];
+    pilot_code = job.sets[job.cfg.pilot_set];
+    if (pilot_code == null || (mode == MODE_DUAL && data_code == null)) return;
+    if (int'(combination[15:0]) >= pilot_code.secondary_length()) return;
+    count = hypothesis_chips(data_code, pilot_code, mode, k_blocks, job.truth.combination, expected);
+    void'(hypothesis_chips(data_code, pilot_code, mode, k_blocks, combination, reported));
+    $display("  expected chips %s, reported chips %s, %0d of %0d apart up to sign",
+             chip_text(expected, count, k_blocks), chip_text(reported, count, k_blocks),
+             distance_up_to_sign(expected, reported, count), count);
   endfunction
 
   // ===========================================================================
