@@ -73,6 +73,7 @@ class sbk_test_runner;
       "exponent_change": test_exponent_change();
       "reset_outstanding": test_reset_outstanding();
       "short_k":         test_short_k();
+      "tie_rule":        test_tie_rule();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1274,5 +1275,114 @@ class sbk_test_runner;
         `SBK_ERROR(("reset_outstanding: an old burst is still due at the first new read, beyond the latency bound"));
     checks++;
     env.wait_records(1);
+  endtask
+
+  // ===========================================================================
+  // Equivalent hypotheses planted in the codes, lowest index reported
+  // ===========================================================================
+
+  // Random code whose K-chip window at alignment 'low' repeats the window at
+  // 'high', inverted when 'invert'. The two windows must not overlap.
+  function sbk_code_set planted_code(int length, int k_blocks, int low, int high, bit invert);
+    sbk_code_set code;
+    code = new();
+    code.random_primary();
+    code.random_secondary(length);
+    for (int k = 0; k < k_blocks; k++)
+      code.secondary[(low + k) % length] = code.secondary[(high + k) % length] ^ invert;
+    return code;
+  endfunction
+
+  // Job with the signal at alignment 'high' and an equivalent alignment at
+  // 'low', so the expected combination is at 'low' or below
+  function sbk_job tie_job(string tag, int ctx, sbk_mode_e mode, int k_blocks, int data_set,
+                           int pilot_set, sbk_code_set data_code, sbk_code_set pilot_code,
+                           int low, int high);
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    int         truth_bin;
+    longint     tier;
+
+    cfg = new();
+    if (!cfg.randomize() with { bin_count == 2; log2_w == LOG2_W_MIN; })
+      $fatal(1, "job configuration does not randomize");
+    cfg.mode      = mode;
+    cfg.channel   = (mode == MODE_PILOT);
+    cfg.k         = 5'(k_blocks);
+    cfg.data_set  = 4'(data_set);
+    cfg.pilot_set = 4'(pilot_set);
+    cfg.noise_set = SET_NOISE;
+    cfg.plan_bins(-1000.0 + real'($urandom_range(2000, 0)), 500.0 / real'(k_blocks));
+
+    truth_bin = $urandom_range(1, 0);
+    signal    = new(data_code, pilot_code);
+    signal.match_bin(cfg.carrier_word(truth_bin), cfg.rate_word(truth_bin));
+    signal.set_cn0(default_cn0() + 6.0);
+    tier = longint'(pilot_code.secondary_length()) * $urandom_range(20, 1) + high;
+    job  = offload_job(tag, ctx, cfg, signal, truth_bin, phase_in_window(cfg, 0), tier);
+
+    if (int'(job.truth.combination[15:0]) > low)
+      `SBK_ERROR(("%s: expected combination 0x%08h lies above the planted alignment %0d",
+                  tag, job.truth.combination, low));
+    checks++;
+    $display("[%0t] %s: K %0d, signal at alignment %0d, planted at %0d, lowest equivalent combination 0x%08h",
+             $time, tag, k_blocks, high, low, job.truth.combination);
+    return job;
+  endfunction
+
+  task automatic test_tie_rule();
+    localparam int SET_INVERTED = 7;
+    localparam int SET_COPIED   = 8;
+    localparam int SET_DATA     = 9;
+    localparam int SET_DUAL     = 10;
+    sbk_code_set inverted;
+    sbk_code_set copied;
+    sbk_code_set data;
+    sbk_code_set dual_pilot;
+    sbk_job      jobs[4];
+    int          k_pilot;
+    int          k_dual;
+    int          low[3];
+    int          high[3];
+
+    if (!offload) $fatal(1, "tie_rule runs in the offload build");
+    k_pilot = $urandom_range(8, 6);
+    k_dual  = $urandom_range(8, 5);
+
+    // pilot windows, one inverted and one copied, then a dual pilot window
+    // inverted one or more data periods lower, so the data chips agree
+    low[0]  = $urandom_range(4, 0);
+    high[0] = $urandom_range(40 - k_pilot, low[0] + k_pilot);
+    low[1]  = $urandom_range(4, 0);
+    high[1] = $urandom_range(33 - k_pilot, low[1] + k_pilot);
+    low[2]  = $urandom_range(9, 0);
+    high[2] = low[2] + 10 * $urandom_range(3, 1);
+    inverted   = planted_code(40, k_pilot, low[0], high[0], 1'b1);
+    copied     = planted_code(33, k_pilot, low[1], high[1], 1'b0);
+    data       = new();
+    data.random_primary();
+    data.random_secondary(10);
+    dual_pilot = planted_code(40, k_dual, low[2], high[2], 1'b1);
+
+    load_l5();
+    env.load_code_set(SET_INVERTED, inverted);
+    env.load_code_set(SET_COPIED, copied);
+    env.load_code_set(SET_DATA, data);
+    env.load_code_set(SET_DUAL, dual_pilot);
+
+    jobs[0] = tie_job("tie_pilot_inverted", 0, MODE_PILOT, k_pilot, SET_L5_DATA, SET_INVERTED,
+                      l5_data, inverted, low[0], high[0]);
+    jobs[1] = tie_job("tie_pilot_copied", 1, MODE_PILOT, k_pilot, SET_L5_DATA, SET_COPIED,
+                      l5_data, copied, low[1], high[1]);
+    jobs[2] = tie_job("tie_dual_inverted", 2, MODE_DUAL, k_dual, SET_DATA, SET_DUAL,
+                      data, dual_pilot, low[2], high[2]);
+
+    // at K = 1 every alignment of the L5 pilot code ties with alignment 0
+    jobs[3] = tie_job("tie_pilot_k1", 3, MODE_PILOT, 1, SET_L5_DATA, SET_L5_PILOT,
+                      l5_data, l5_pilot, 0, $urandom_range(19, 1));
+
+    foreach (jobs[j]) env.submit_job(jobs[j]);
+    env.wait_records(4);
   endtask
 endclass
