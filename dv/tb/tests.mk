@@ -26,6 +26,7 @@ $(eval $(call top_test,axi_error,ax,axi_error,18,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,bin_interval_short,ax,bin_interval,19,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_midjob,ax,reset_midjob,20,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,short_k,ax,short_k,27,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,tie_rule,ax,tie_rule,37,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,dual_short,rx,dual_short,21,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_capture,rx,reset_capture,22,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,joined_capture,rx,joined_capture,26,SBK_LAYOUT_SIZE))
@@ -37,9 +38,16 @@ $(eval $(call top_test,exponent_change,ax,exponent_change,36,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_outstanding,ax,reset_outstanding,30,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,rewrite_while_queued_s101,rx,rewrite_while_queued,101,SBK_LAYOUT_SIZE))
 
-# Seed 24: noise in one of the eight blocks lets another pilot alignment win
-# at the injected phase and bin, so the combination is not recovered. The
-# record matches the model.
+# The E5a pilot job on further seeds
+E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
+$(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
+
+# Seed 24: pilot alignment 53 wins at the injected phase and bin, where 77
+# was injected. Their K = 8 windows, 10110100 and 01011011, differ in one
+# chip up to sign, so the two are not equivalent and no tie is involved.
+# Noise of 4.5 sigma against the signal in block 3, the differing chip,
+# decides it. At the test's C/N0 such a swap has a probability of 1.3e-4 for
+# this job and about 1e-3 averaged over seeds. The record matches the model.
 KNOWN_FAILING += top_ax_e5a_pilot
 
 
