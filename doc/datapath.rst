@@ -357,6 +357,32 @@ access is one operand read into an accumulation lane.
 
 The L5 pilot code at ``K = 20`` gives 180 accesses in pilot mode.
 
+8.10 Equivalent hypotheses
+--------------------------
+
+A hypothesis applies one chip of +1 or -1 to each operand that it reads.
+In pilot mode these are ``pc[(q + k) mod N_p]`` on ``P_k``, and dual mode
+adds ``a dc[d + k]`` or ``b dc[d + k - N_d]`` on ``D_k``. The chips over
+the ``K`` blocks form the hypothesis's chip pattern. Two hypotheses of one
+mode are equivalent when their chip patterns are equal or are negatives of
+each other. Their sums are then ``S`` and ``S``, or ``S`` and ``-S``, for
+any operands, so their statistics are equal at every phase and no signal or
+noise can separate them. The same rule holds for every mode whose statistic
+is ``|S|^2`` of a signed sum of operands.
+
+Equivalent hypotheses occur when a ``K``-chip window of a secondary code
+repeats elsewhere in the code, directly or inverted. In pilot mode at
+``K = 1`` every alignment is equivalent to alignment 0. In dual mode
+alignments ``q`` and ``q + m N_d`` share ``d``, so when their pilot windows
+are inverses of each other, ``(q, a, b)`` is equivalent to
+``(q + m N_d, -a, -b)``. Hypotheses whose patterns differ in even one chip
+are not equivalent, and noise decides between them.
+
+Because a tie keeps the lowest hypothesis index (section 8.7), the
+combination word of a phase never names a hypothesis that has an equivalent
+with a lower index. A signal that matches one hypothesis is reported with
+the lowest index equivalent to it.
+
 9. Float Format
 ===============
 
