@@ -176,6 +176,11 @@ the suite yet.
                                                      top_ax_bin_interval
                                                      (acceptance)
    L5 pilot mode, 180 accesses per phase             comb_*, model_numpy
+   Equivalent hypotheses tie and report the lowest   top_ax_tie_rule
+   index, pilot and dual mode, K = 1 included
+   Signal recovered on a random 100-chip pilot code  top_ax_e5a_pilot_s41 to
+                                                     _s50, top_ax_e5a_pilot
+                                                     (known issue at seed 24)
    Noise code unlike the job codes                   top_ax_dual_short
    Data secondary-code boundary inside the K-block   top_ax_sec_boundary
    Code-Doppler slip of one sample over ten periods  top_ax_code_slip

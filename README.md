@@ -126,7 +126,7 @@ Simulation uses the project's own behavioural models of the macros in
 
 | Item | Reason |
 |------|--------|
-| Test `top_ax_e5a_pilot` fails | At seed 24 noise in one of eight blocks lets another pilot alignment win at the injected phase and bin. The record matches the model |
+| Test `top_ax_e5a_pilot` fails | At seed 24 pilot alignment 53 wins at the injected phase and bin instead of 77. Their K = 8 windows differ in one chip up to sign, so they are not equivalent, and noise of 4.5 sigma in that block decides it. Such a swap has a probability of 1.3e-4 for this job (`dv/tb/README.rst`). The record matches the model |
 | Exhaustive, data and full-code-space combiner modes | Not built yet, so descriptors with these modes are refused |
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
