@@ -400,7 +400,7 @@ Walsh-Hadamard transform of Algorithm 1 of "Fast M-Sequence Transform and
 Secondary Code Constraints for Composite GNSS Signal Acquisition". The sums
 are exact, so the order of evaluation does not change any result.
 
-8.10 Equivalent hypotheses
+8.12 Equivalent hypotheses
 --------------------------
 
 A hypothesis applies one chip of +1 or -1 to each operand that it reads.
