@@ -86,7 +86,17 @@ read_sdc $arg(sdc)
 # Buffer trees go into the netlist wherever a signal reaches eight or more
 # data pins, so that the netlist's own timing is not swamped by unbuffered
 # loads. Without this the worst paths were all plain fan-out.
-set_layout_estimate -figures {pin_trees 8 hand_over 0}
+#
+# gatesyn spends every picosecond that its layout estimate leaves spare on
+# area: it builds ripple adders and array multipliers until the estimate
+# just meets the period. The netlist as written has no buffering or sizing,
+# so it then misses the clock by some 150 ps on every such path, however
+# short the stage (one more pipeline stage in the spectrum multiplier only
+# bought area). The aim of 0.9 makes the estimate meet 90 % of the period,
+# which leaves 167 ps for that difference and for the run-to-run movement
+# of the estimate. The constraint file keeps the 600 MHz clock; this only
+# builds for a shorter one, and reports still time against the SDC.
+set_layout_estimate -figures {pin_trees 8 hand_over 0 aim 0.9}
 
 synthesize -effort medium
 
