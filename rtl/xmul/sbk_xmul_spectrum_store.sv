@@ -43,6 +43,9 @@ module sbk_xmul_spectrum_store
   logic       [            1:0]                        rd_lane_d2;
   logic       [BANK_ADDR_W-1:0]                        wr_addr;
   logic       [            1:0]                        wr_bank;
+  logic       [    SPECTRA-1:0][BANKS-1:0]             wr_select_q;
+  logic       [BANK_ADDR_W-1:0]                        wr_addr_q;
+  sbk_cplx_t  [      LANES-1:0]                        wr_data_q;
 
   logic       [    SPECTRA-1:0][BANKS-1:0][WORD_W-1:0] bank_data;
   logic       [    SPECTRA-1:0]                        rd_hit;
@@ -85,6 +88,28 @@ module sbk_xmul_spectrum_store
   end
 
   assign rd_addr = rd_reversed[BEAT_W-1:2];
+
+  // The write port is registered, with the bank already decoded, so the
+  // write-side logic of the output window ends at a register and each bank
+  // sees only a registered select before its address multiplexer. Writes
+  // land one cycle later; `written` still follows the last write, as the
+  // maxima below take three further cycles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_select_q <= '0;
+    end else begin
+      for (int s = 0; s < SPECTRA; s++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          wr_select_q[s][b] <= wr_en && (wr_target == sbk_spec_e'(s)) && (wr_bank == b[1:0]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_addr_q <= wr_addr;
+    wr_data_q <= wr_data;
+  end
   assign rd_lane = rd_reversed[1:0];
 
   always_comb begin
@@ -101,7 +126,7 @@ module sbk_xmul_spectrum_store
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       logic bank_write;
 
-      assign bank_write = wr_en && (wr_target == sbk_spec_e'(s)) && (wr_bank == b[1:0]);
+      assign bank_write = wr_select_q[s][b];
 
       sbk_ram_sp #(
           .WIDTH(WORD_W),
@@ -110,8 +135,8 @@ module sbk_xmul_spectrum_store
         .clk  (clk),
         .en   (bank_write || rd_hit[s]),
         .we   (bank_write),
-        .addr (bank_write ? wr_addr : rd_addr),
-        .wdata(wr_data),
+        .addr (bank_write ? wr_addr_q : rd_addr),
+        .wdata(wr_data_q),
         .rdata(bank_data[s][b])
       );
     end
