@@ -23,7 +23,7 @@ module sbk_xmul_product
   output logic      [SIDE_W-1:0] out_side
 );
 
-  localparam int STAGES = 6;
+  localparam int STAGES = 8;
   localparam int CODE_W = MANT_W + 1;  // room for a negated component
   localparam int LOW_W = 9;
   localparam int HIGH_W = CODE_W - LOW_W;
@@ -32,10 +32,35 @@ module sbk_xmul_product
   localparam int FULL_W = 2 * MANT_W + 2;
   localparam int ROUND_W = MANT_W + 1;
 
+  // Each wide add is split into a low and a high segment, one stage each,
+  // with the carry between them registered, so that no carry chain in the
+  // product is longer than about 15 bits.
+  localparam int SUM_SEG_W = 15;
+  localparam int SUM_TOP_W = SUM_W - SUM_SEG_W;
+  localparam int JOIN_W = FULL_W - LOW_W;  // bits of the exact product above the low digit
+  localparam int JOIN_SEG_W = 15;
+  localparam int JOIN_TOP_W = JOIN_W - JOIN_SEG_W;
+
   typedef logic signed [CODE_W-1:0] code_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [FULL_W-1:0] full_t;
+  typedef logic signed [JOIN_W-1:0] join_t;
+
+  // A segmented add: the low segment with its carry, and the high parts of
+  // both operands waiting for it.
+  typedef struct packed {
+    logic [SUM_SEG_W:0]   low;
+    logic [SUM_TOP_W-1:0] top_a;
+    logic [SUM_TOP_W-1:0] top_b;
+  } sum_split_t;
+
+  typedef struct packed {
+    logic [JOIN_SEG_W:0]   low;
+    logic [JOIN_TOP_W-1:0] top_a;
+    logic [JOIN_TOP_W-1:0] top_b;
+    logic [LOW_W-1:0]      bottom;
+  } join_split_t;
 
   logic        [STAGES-1:0]                           valid;
   logic        [STAGES-1:0][ SIDE_W-1:0]              side;
@@ -50,10 +75,14 @@ module sbk_xmul_product
   part_t       [ LANES-1:0][        3:0]              part_low;
   part_t       [ LANES-1:0][        3:0]              part_high;
 
-  // digit sums, real and imaginary
+  // digit sums, real and imaginary, in two segments
+  sum_split_t  [ LANES-1:0][        1:0]              split_low;
+  sum_split_t  [ LANES-1:0][        1:0]              split_high;
   sum_t        [ LANES-1:0][        1:0]              sum_low;
   sum_t        [ LANES-1:0][        1:0]              sum_high;
 
+  // digits joined, in two segments
+  join_split_t [ LANES-1:0][        1:0]              split_exact;
   full_t       [ LANES-1:0][        1:0]              exact;
   logic signed [ LANES-1:0][        1:0][ROUND_W-1:0] shifted;
 
@@ -121,22 +150,78 @@ module sbk_xmul_product
   end
 
   // ===========================================================================
-  // Conjugate sums
+  // Conjugate sums, two segments
   // ===========================================================================
+
+  // a + b, or a - b as a + ~b + 1, low segment first
+  function automatic sum_split_t sum_start(input part_t a, input part_t b, input logic minus);
+    sum_t       wide_a;
+    sum_t       wide_b;
+    sum_split_t result;
+    wide_a       = sum_t'(a);
+    wide_b       = minus ? ~sum_t'(b) : sum_t'(b);
+    result.low   = (SUM_SEG_W + 1)'(wide_a[SUM_SEG_W-1:0]) + (SUM_SEG_W + 1)'(wide_b[SUM_SEG_W-1:0])
+                 + (SUM_SEG_W + 1)'(minus);
+    result.top_a = wide_a[SUM_W-1:SUM_SEG_W];
+    result.top_b = wide_b[SUM_W-1:SUM_SEG_W];
+    return result;
+  endfunction
+
+  function automatic sum_t sum_finish(input sum_split_t split);
+    logic [SUM_TOP_W-1:0] top;
+    top = split.top_a + split.top_b + SUM_TOP_W'(split.low[SUM_SEG_W]);
+    return {top, split.low[SUM_SEG_W-1:0]};
+  endfunction
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      sum_low[l][0]  <= sum_t'(part_low[l][0]) + sum_t'(part_low[l][1]);
-      sum_low[l][1]  <= sum_t'(part_low[l][2]) - sum_t'(part_low[l][3]);
-      sum_high[l][0] <= sum_t'(part_high[l][0]) + sum_t'(part_high[l][1]);
-      sum_high[l][1] <= sum_t'(part_high[l][2]) - sum_t'(part_high[l][3]);
+      split_low[l][0]  <= sum_start(part_low[l][0], part_low[l][1], 1'b0);
+      split_low[l][1]  <= sum_start(part_low[l][2], part_low[l][3], 1'b1);
+      split_high[l][0] <= sum_start(part_high[l][0], part_high[l][1], 1'b0);
+      split_high[l][1] <= sum_start(part_high[l][2], part_high[l][3], 1'b1);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < 2; c++) begin
-        exact[l][c] <= full_t'(sum_low[l][c]) + (full_t'(sum_high[l][c]) <<< LOW_W);
+        sum_low[l][c]  <= sum_finish(split_low[l][c]);
+        sum_high[l][c] <= sum_finish(split_high[l][c]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Digits joined, two segments
+  // ===========================================================================
+
+  // exact = sum_low + sum_high * 2^LOW_W. The low LOW_W bits are those of
+  // sum_low, and the rest is a JOIN_W-bit add.
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < 2; c++) begin
+        join_t       upper_low;
+        join_t       upper_high;
+        join_split_t split;
+        upper_low         = join_t'(sum_low[l][c] >>> LOW_W);
+        upper_high        = join_t'(sum_high[l][c]);
+        split.low         = (JOIN_SEG_W + 1)'(upper_low[JOIN_SEG_W-1:0])
+                          + (JOIN_SEG_W + 1)'(upper_high[JOIN_SEG_W-1:0]);
+        split.top_a       = upper_low[JOIN_W-1:JOIN_SEG_W];
+        split.top_b       = upper_high[JOIN_W-1:JOIN_SEG_W];
+        split.bottom      = sum_low[l][c][LOW_W-1:0];
+        split_exact[l][c] <= split;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic [JOIN_TOP_W-1:0] top;
+        top = split_exact[l][c].top_a + split_exact[l][c].top_b
+            + JOIN_TOP_W'(split_exact[l][c].low[JOIN_SEG_W]);
+        exact[l][c] <= {top, split_exact[l][c].low[JOIN_SEG_W-1:0], split_exact[l][c].bottom};
       end
     end
   end
@@ -149,15 +234,15 @@ module sbk_xmul_product
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < 2; c++) begin
-        if (shift[3] == '0) shifted[l][c] <= ROUND_W'(exact[l][c]);
-        else shifted[l][c] <= ROUND_W'(exact[l][c] >>> (shift[3] - 1'b1));
+        if (shift[5] == '0) shifted[l][c] <= ROUND_W'(exact[l][c]);
+        else shifted[l][c] <= ROUND_W'(exact[l][c] >>> (shift[5] - 1'b1));
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      if (shift[4] == '0) begin
+      if (shift[6] == '0) begin
         out_data[l].re <= shifted[l][0][MANT_W-1:0];
         out_data[l].im <= shifted[l][1][MANT_W-1:0];
       end else begin
