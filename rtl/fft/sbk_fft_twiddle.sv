@@ -165,27 +165,55 @@ module sbk_fft_twiddle
   end
 
   // ===========================================================================
-  // Product sums
+  // Product sums, split at the rounding point
   // ===========================================================================
 
-  product_t [LANES-1:0] re_sum_q;
-  product_t [LANES-1:0] im_sum_q;
+  // The rounded product is floor((sum + 2^15) / 2^16). Each shifted partial
+  // t splits into t >>> 16 and its low 16 bits, so the quotient is the sum
+  // of the high parts plus the carry out of the low parts and the rounding
+  // constant. The low sum is only 16 bits wide, so this stage holds two
+  // short adds instead of one 38-bit add, and the next stage adds the carry
+  // of at most 3 bits where it added the rounding bit before.
+
+  localparam int ROUND_SHIFT = 16;
+  localparam int LOW_SUM_W = ROUND_SHIFT + 3;  // six terms and the constant
+  localparam int CARRY_W = LOW_SUM_W - ROUND_SHIFT;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  wide_t [LANES-1:0]             re_high_q;
+  wide_t [LANES-1:0]             im_high_q;
+  logic  [LANES-1:0][CARRY_W-1:0] re_carry_q;
+  logic  [LANES-1:0][CARRY_W-1:0] im_carry_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        product_t re_sum;
-        product_t im_sum;
-        re_sum = '0;
-        im_sum = '0;
+        wide_t                 re_high;
+        wide_t                 im_high;
+        logic  [LOW_SUM_W-1:0] re_low;
+        logic  [LOW_SUM_W-1:0] im_low;
+        re_high = '0;
+        im_high = '0;
+        re_low  = LOW_SUM_W'(HALF);
+        im_low  = LOW_SUM_W'(HALF);
         for (int slice = 0; slice < SLICES; slice++) begin
-          re_sum += (PRODUCT_W'(partial_q[lane][0][slice]) + PRODUCT_W'(partial_q[lane][1][slice]))
-              <<< (slice * SLICE_W);
-          im_sum += (PRODUCT_W'(partial_q[lane][2][slice]) + PRODUCT_W'(partial_q[lane][3][slice]))
-              <<< (slice * SLICE_W);
+          for (int term = 0; term < 4; term++) begin
+            product_t shifted;
+            shifted = PRODUCT_W'(partial_q[lane][term][slice]) <<< (slice * SLICE_W);
+            if (term < 2) begin
+              re_high += WIDE_W'(shifted >>> ROUND_SHIFT);
+              re_low  += LOW_SUM_W'(shifted[ROUND_SHIFT-1:0]);
+            end else begin
+              im_high += WIDE_W'(shifted >>> ROUND_SHIFT);
+              im_low  += LOW_SUM_W'(shifted[ROUND_SHIFT-1:0]);
+            end
+          end
         end
-        re_sum_q[lane] <= re_sum;
-        im_sum_q[lane] <= im_sum;
+        re_high_q[lane]  <= re_high;
+        im_high_q[lane]  <= im_high;
+        re_carry_q[lane] <= re_low[LOW_SUM_W-1:ROUND_SHIFT];
+        im_carry_q[lane] <= im_low[LOW_SUM_W-1:ROUND_SHIFT];
       end
     end
   end
@@ -201,8 +229,8 @@ module sbk_fft_twiddle
     for (int lane = 0; lane < LANES; lane++) begin
       sbk_fft_sat_t re;
       sbk_fft_sat_t im;
-      re               = saturate(WIDE_W'((re_sum_q[lane] + HALF) >>> 16));
-      im               = saturate(WIDE_W'((im_sum_q[lane] + HALF) >>> 16));
+      re               = saturate(re_high_q[lane] + WIDE_W'(re_carry_q[lane]));
+      im               = saturate(im_high_q[lane] + WIDE_W'(im_carry_q[lane]));
       rounded[lane].re = re.value;
       rounded[lane].im = im.value;
       lane_hit[lane]   = (re.hit || im.hit) && beat_q[LATENCY-2].valid;
