@@ -25,6 +25,7 @@ package sbk_fft_pkg;
   localparam int OPERAND_W = MANT_W + 1;  // negated mantissa
   localparam int PRODUCT_W = OPERAND_W + TWIDDLE_W + 2;
 
+  localparam logic signed [WIDE_W-1:0] WIDE_ONE = WIDE_W'(1);
   localparam logic signed [WIDE_W-1:0] WIDE_ZERO = WIDE_W'(0);
   localparam logic signed [MANT_W-1:0] MANT_MAX = {1'b0, {(MANT_W - 1) {1'b1}}};
   localparam logic signed [MANT_W-1:0] MANT_MIN = {1'b1, {(MANT_W - 1) {1'b0}}};
@@ -81,29 +82,25 @@ package sbk_fft_pkg;
     return result;
   endfunction
 
-  // Butterfly output, halved with rounding when its schedule bit is set.
-  // The rounding one of (x + 1) >>> 1 enters the butterfly add as a carry,
-  // so each output takes one add rather than an add and an increment.
+  // Butterfly output, halved with rounding when its schedule bit is set
   function automatic sbk_fft_sat_t scale_saturate(input logic signed [WIDE_W-1:0] value,
                                                   input logic scale);
     logic signed [WIDE_W-1:0] scaled;
-    scaled = scale ? value >>> 1 : value;
+    scaled = scale ? (value + WIDE_ONE) >>> 1 : value;
     return saturate(scaled);
   endfunction
 
   function automatic sbk_fft_pair_t radix2(input sbk_cplx_t a, input sbk_cplx_t b,
                                            input logic scale);
-    sbk_fft_pair_t            result;
-    sbk_fft_sat_t             sum_re;
-    sbk_fft_sat_t             sum_im;
-    sbk_fft_sat_t             difference_re;
-    sbk_fft_sat_t             difference_im;
-    logic signed [WIDE_W-1:0] round;
-    round           = WIDE_W'(scale);
-    sum_re          = scale_saturate(WIDE_W'(a.re) + WIDE_W'(b.re) + round, scale);
-    sum_im          = scale_saturate(WIDE_W'(a.im) + WIDE_W'(b.im) + round, scale);
-    difference_re   = scale_saturate(WIDE_W'(a.re) - WIDE_W'(b.re) + round, scale);
-    difference_im   = scale_saturate(WIDE_W'(a.im) - WIDE_W'(b.im) + round, scale);
+    sbk_fft_pair_t result;
+    sbk_fft_sat_t  sum_re;
+    sbk_fft_sat_t  sum_im;
+    sbk_fft_sat_t  difference_re;
+    sbk_fft_sat_t  difference_im;
+    sum_re          = scale_saturate(WIDE_W'(a.re) + WIDE_W'(b.re), scale);
+    sum_im          = scale_saturate(WIDE_W'(a.im) + WIDE_W'(b.im), scale);
+    difference_re   = scale_saturate(WIDE_W'(a.re) - WIDE_W'(b.re), scale);
+    difference_im   = scale_saturate(WIDE_W'(a.im) - WIDE_W'(b.im), scale);
     result.plus.re  = sum_re.value;
     result.plus.im  = sum_im.value;
     result.minus.re = difference_re.value;
