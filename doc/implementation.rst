@@ -110,6 +110,16 @@ that runs each step is named in ``tools/README.rst``.
    ``synth-report``      Summary of both builds from their reports
    ===================== ====================================================
 
+Synthesis builds for 90 % of the core period: ``tools/synth.tcl`` sets the
+aim of the layout estimate to 0.9. gatesyn spends every picosecond that
+its estimate leaves spare on area, with ripple adders and array
+multipliers, so at the full period every such stage meets the estimate
+exactly and misses the clock by 100 to 150 ps in the netlist as written,
+which has no buffering or sizing yet; one more pipeline stage in the
+spectrum multiplier bought area and no slack. The constraint file keeps
+the 600 MHz clock, and every report times against it. The aim cost 0.3 %
+of the offload build's area.
+
 The summary fails when a report, one of its sections or a line that it
 needs is missing or cannot be parsed, when no netlist was written, and when
 the run could not apply a constraint. The
@@ -146,24 +156,30 @@ wires and clock tree that layout adds. The netlist slack is timed on the
 netlist as written, with ideal clocks and before any buffering or sizing,
 so it overstates a miss wherever a small cell drives a large load. The
 estimate moves by some tens of picoseconds between runs after small changes
-of the RTL. All figures below were measured by ``make synth`` at the full
-size.
+of the RTL, and the netlist slack by up to 100 ps, because any change of
+the text draws the cells anew. All figures below were measured by ``make
+synth`` at the full size, with the RTL and the synthesis aim of this
+revision.
 
 .. table:: Synthesis totals at the slow corner
 
    ============================== ============ ============ ===============
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
-   Cells, macros included         520,445      514,662      ``make synth``
-   Registers                      94,276       94,391       ``make synth``
-   Area, um2                      608,076      420,912      ``make synth``
+   Cells, macros included         528,735      524,643      ``make synth``
+   Registers                      95,549       95,667       ``make synth``
+   Area, um2                      609,329      422,191      ``make synth``
    Macros                         273          221          ``make synth``
-   Setup slack, estimate, ps      +20          \-15         ``make synth``
-   Worst slack, netlist, ps       \-135        \-152        ``make synth``
-   Total negative slack, netlist  \-54,372 ps  \-98,664 ps  ``make synth``
+   Setup slack, estimate, ps      +122         +120         ``make synth``
+   Worst slack, netlist, ps       +2           \-5.7        ``make synth``
+   Total negative slack, netlist  0 ps         \-10.3 ps    ``make synth``
+   Failing endpoints, netlist     0            3            ``make synth``
    Hold slack                     not run      not run
    Fast corner                    not run      not run
    ============================== ============ ============ ===============
+
+The three failing endpoints of the offload build are twiddle partial
+products of ``u_fft`` (section 4.5).
 
 4.2 Units
 ---------
@@ -177,14 +193,14 @@ cells between the launching register and the endpoint.
    ========= ======== ========== ========== ====== =========== =======
    Instance  Cells    Area um2   Logic um2  Macros Worst ps    Depth
    ========= ======== ========== ========== ====== =========== =======
-   u_ingest  6,208    188,679    863        56     +206        21
-   u_wipe    35,669   5,244      5,244      0      \-101       28
-   u_fft     231,695  85,524     30,142     91     \-135       27
-   u_xmul    59,374   229,948    8,421      84     \-135       23
-   u_comb    126,668  89,661     18,181     36     \-54        27
-   u_peak    30,892   4,406      4,406      0      \-48        28
-   u_sched   8,590    1,701      1,206      6      \-93        26
-   u_regs    21,182   2,904      2,904      0      +25         28
+   u_ingest  6,220    188,681    865        56     +265        25
+   u_wipe    36,191   5,298      5,298      0      +10         25
+   u_fft     230,770  85,559     30,178     91     +15         25
+   u_xmul    60,027   230,203    8,676      84     +2          24
+   u_comb    133,752  90,488     19,008     36     +32         26
+   u_peak    31,772   4,484      4,484      0      +98         28
+   u_sched   8,709    1,709      1,215      6      +65         22
+   u_regs    21,140   2,898      2,898      0      +303        22
    ========= ======== ========== ========== ====== =========== =======
 
 .. table:: Units, offload build (``make synth``)
@@ -192,14 +208,14 @@ cells between the launching register and the endpoint.
    ========= ======== ========== ========== ====== =========== =======
    Instance  Cells    Area um2   Logic um2  Macros Worst ps    Depth
    ========= ======== ========== ========== ====== =========== =======
-   u_ingest  4,704    1,747      647        4      \-9         26
-   u_wipe    35,499   5,241      5,241      0      \-136       21
-   u_fft     223,667  84,856     29,474     91     \-152       29
-   u_xmul    60,194   230,038    8,512      84     \-144       32
-   u_comb    128,512  89,884     18,404     36     \-68        27
-   u_peak    31,047   4,404      4,404      0      \-75        31
-   u_sched   9,284    1,791      1,297      6      \-54        29
-   u_regs    21,342   2,923      2,923      0      +55         29
+   u_ingest  4,721    1,748      647        4      +60         24
+   u_wipe    36,004   5,310      5,310      0      +0.2        24
+   u_fft     229,953  85,559     30,177     91     \-5.7       25
+   u_xmul    61,780   230,386    8,859      84     +42         25
+   u_comb    129,267  89,949     18,468     36     +52         25
+   u_peak    31,930   4,501      4,501      0      +127        26
+   u_sched   9,230    1,787      1,293      6      +41         24
+   u_regs    21,345   2,924      2,924      0      +177        25
    ========= ======== ========== ========== ====== =========== =======
 
 4.3 Macros
@@ -222,25 +238,58 @@ The macros of each build, counted by kind, are given below.
 4.4 Paths Near the Period
 -------------------------
 
-The latest register paths of the layout estimate are listed below.
+The latest register paths of the layout estimate are listed below, with
+their slack against the 1,666.7 ps clock. ``estimate.rpt`` and the
+summary list the same paths against the aim of 1,500 ps, so their slacks
+there are 166.7 ps lower.
 
 .. table:: Latest paths of the estimate (``make synth``)
 
    ======== ========= ====== ================================================
    Build    Slack ps  Depth  From and to
    ======== ========= ====== ================================================
-   Offload  \-15      30     u_sched/desc to u_sched/issue_carrier
-   Offload  \-4       29     u_xmul/u_feed.u_product.part_low to
-                             u_xmul/u_feed.u_product.sum_low
-   Receiver +20       30     u_xmul/u_feed.u_product.op_c_re to
-                             u_xmul/u_feed.u_product.part_high
-   Receiver +20       25     u_comb/u_stage2.pick_sum to
+   Offload  +120      25     u_comb/u_stage2.pick_sum to
                              u_comb/u_stage2.part_pilot
+   Offload  +128      23     u_comb/u_stage2.pick_sum to
+                             u_comb/u_stage2.part_pilot
+   Receiver +122      29     u_fft/g_stage[3] twiddle out_data to
+                             u_fft/g_stage[4] delay line (low_q)
+   Receiver +122      29     u_fft/g_stage[3] twiddle out_data to
+                             u_fft/g_stage[4] delay line (high_q)
    ======== ========= ====== ================================================
 
-The worst netlist paths are the twiddle multiplies of ``u_fft`` (operand or
-magnitude to partial products, about 30 cells deep), the spectrum
-multiplier and the window write address of ``u_xmul``, the Farrow products
-of ``u_wipe``, and the per-bin carrier sum of ``u_sched``. The twiddle
-tables of ``u_fft`` are built from logic, and ``u_fft`` holds about 44 % of
-the cells of each build.
+4.5 Timing Fixes and Remaining Misses
+-------------------------------------
+
+Before this revision the netlist slack was \-135 ps (receiver) and \-152
+ps (offload), with more than 1,000 failing endpoints in each build, and the
+estimate \+20 ps and \-15 ps. The changes, each measured by ``make
+synth``, were:
+
+* Synthesis aim of 0.9 (section 3). Alone it brought the offload build to
+  \-10.6 ps in the netlist and \+77 ps by the estimate.
+* The spectrum store registers its write port with the bank decoded. The
+  output window's write logic had run through the bank decode and address
+  multiplexer into 16 macro address pins in one cycle (\-135 ps). Writes
+  land one cycle later; ``written`` still follows the last write.
+* The spectrum multiplier ``sbk_xmul_product`` splits its 30-bit digit sums
+  and 29-bit digit join into two registered segments of at most 15 bits
+  each. gatesyn had built them as ripple chains of 28 full adders that
+  missed the clock by up to 75 ps by the estimate. The product takes 8
+  cycles instead of 6.
+* The FFT twiddle sum stage splits each shifted partial product at the
+  rounding point, so it adds 16-bit low parts and 22-bit high parts in
+  place of a 38-bit sum, and the rounding stage adds the low carry. The
+  arithmetic and the latency are unchanged.
+
+A change that took the butterfly's rounding one into its add as a carry
+was measured and taken back: it put the schedule bit, read by slot from
+the frame table, at the head of the carry chain, and the offload estimate
+missed the clock by 60 ps.
+
+The one remaining miss is the twiddle partial-product stage of ``u_fft``
+in the offload build, from ``real_mag_q`` or ``imag_mag_q`` to
+``partial_q`` (a 19 x 7 product, 25 cells), at \-5.7 ps in the netlist,
+its best over the three runs (\-22 ps and \-73 ps before). The estimate
+of the same stage meets the clock. The same stage passes in the receiver
+build (+15 ps).

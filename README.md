@@ -95,7 +95,7 @@ Each figure names the make target that measured it.
 | Line and branch coverage of the RTL after exclusions, measured before the last changes to the combiner's squares, the APB read path and the peak unit's job end | `make coverage` | 99.5 % lines, 97.8 % branches | 90 % |
 | Mutants: 29 one-line RTL faults | `make mutants` | 23 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles) | `make test` (`formal_*`) | all pass | all pass |
-| Synthesis, full size, slow corner                   | `make synth` | see `doc/implementation.rst` | 600 MHz |
+| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +122 ps and +2 ps, offload +120 ps and -5.7 ps (3 endpoints); see `doc/implementation.rst` | 600 MHz |
 
 ## Running the Checks
 
@@ -131,7 +131,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
-| Timing at 600 MHz | `make synth` meets the clock on the layout estimate in the receiver build (+20 ps) and misses it by 15 ps in the offload build. The netlist slack before buffering and sizing is negative in the FFT, sequencer, wipe, scheduler, peak unit and combiner, down to -152 ps (`doc/implementation.rst`) |
+| Timing at 600 MHz | `make synth` meets the clock by the layout estimate in both builds (+122 ps receiver, +120 ps offload) and in the receiver build's netlist. The offload netlist misses by 5.7 ps on 3 endpoints, in the FFT twiddle partial-product stage (`real_mag_q` to `partial_q`), its best of three runs. Synthesis aims at 90 % of the period, because gatesyn spends any spare time on area (`doc/implementation.rst`, sections 3 and 4.5) |
 | Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
 | `make coverage` fails | In its last run nine cover points were never hit, among them two bins open in the combiner at once, dual mode beyond K = 10 (not a legal setting, so the bin must become an ignored one) and pilot mode at K = 10. The target is not yet part of CI, because its Verilator builds take 10 to 20 minutes |
 | Scheduler queue | Its order and depth are asserted in simulation but not proved. The AXI reader's beat order is proved to 28 cycles only |
