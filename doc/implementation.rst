@@ -263,11 +263,12 @@ there are 166.7 ps lower.
 
 Before this revision the netlist slack was \-135 ps (receiver) and \-152
 ps (offload), with more than 1,000 failing endpoints in each build, and the
-estimate \+20 ps and \-15 ps. The changes, each measured by ``make
-synth``, were:
+estimate \+20 ps and \-15 ps. The changes were:
 
-* Synthesis aim of 0.9 (section 3). Alone it brought the offload build to
-  \-10.6 ps in the netlist and \+77 ps by the estimate.
+* Synthesis aim of 0.9 (section 3). Alone, on the earlier RTL, it brought
+  the offload build to \-10.6 ps in the netlist and \+77 ps by the
+  estimate (``tools/synth.tcl`` run by hand with the arguments of ``make
+  synth-ax``).
 * The spectrum store registers its write port with the bank decoded. The
   output window's write logic had run through the bank decode and address
   multiplexer into 16 macro address pins in one cycle (\-135 ps). Writes
