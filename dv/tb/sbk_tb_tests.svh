@@ -1333,10 +1333,6 @@ class sbk_test_runner;
   endtask
 
   // ===========================================================================
-
-`include "sbk_tb_tests_sched.svh"
-`include "sbk_tb_tests_regs.svh"
-=======
   // Equivalent hypotheses planted in the codes, lowest index reported
   // ===========================================================================
 
@@ -1447,4 +1443,8 @@ class sbk_test_runner;
 
   // ===========================================================================
   // Scheduling, register, ring and interrupt tests
-  // ====================================================================endclass
+  // ===========================================================================
+
+`include "sbk_tb_tests_sched.svh"
+`include "sbk_tb_tests_regs.svh"
+endclass
