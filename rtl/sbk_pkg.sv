@@ -299,6 +299,8 @@ package sbk_pkg;
     sbk_mode_e                mode;
     logic                     channel;
     logic [K_W-1:0]           k;
+    logic [K_W-1:0]           blocks;        // full code space
+    logic                     both;          // full code space
     logic [3:0]               log2_w;
     logic [PHASE_W-1:0]       w0;
     logic [SEC_LEN_W-1:0]     data_len;      // N_d

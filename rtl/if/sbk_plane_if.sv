@@ -20,6 +20,12 @@ interface sbk_plane_if;
   sbk_cplx_t [WR_PORTS-1:0]                wr_data;
   logic [WR_PORTS-1:0]                     wr_final;     // last plane of the bin
 
+  // frame of the writes, shared by both ports
+  logic [EXP_W-1:0]                        wr_exponent;  // inverse output exponent
+  logic [K_W-1:0]                          wr_block;
+  logic                                    wr_pilot;     // pilot channel
+  logic                                    wr_first;     // first beat of the frame
+
   // bin end, after the last write of the bin
   logic                                    end_valid;
   logic                                    end_ready;
@@ -41,6 +47,10 @@ interface sbk_plane_if;
     output wr_index,
     output wr_data,
     output wr_final,
+    output wr_exponent,
+    output wr_block,
+    output wr_pilot,
+    output wr_first,
     output end_valid,
     output end_tag,
     output end_overflow,
@@ -60,6 +70,10 @@ interface sbk_plane_if;
     input  wr_index,
     input  wr_data,
     input  wr_final,
+    input  wr_exponent,
+    input  wr_block,
+    input  wr_pilot,
+    input  wr_first,
     input  end_valid,
     input  end_tag,
     input  end_overflow,
@@ -79,6 +93,10 @@ interface sbk_plane_if;
     input wr_index,
     input wr_data,
     input wr_final,
+    input wr_exponent,
+    input wr_block,
+    input wr_pilot,
+    input wr_first,
     input end_valid,
     input end_ready,
     input end_tag,
