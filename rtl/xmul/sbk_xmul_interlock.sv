@@ -23,6 +23,7 @@ module sbk_xmul_interlock
   // pending bin header
   input  logic                 hdr_pending,
   input  sbk_tag_t             hdr_tag,
+  input  logic                 hdr_full,
   input  logic                 hdr_load,
   input  logic     [PHASE_W:0] hdr_length,
   input  logic                 hdr_ready,
@@ -160,9 +161,10 @@ module sbk_xmul_interlock
 
   // The first header of a job waits until the combiner has read every bin
   // before it. Its own acceptance then shows that the previous job is done,
-  // because read_all stays low once this bin is open.
+  // because read_all stays low once this bin is open. Every full-code-space
+  // header waits in the same way.
   assign hdr_taken = hdr_valid && hdr_ready;
-  assign hdr_first_of_job = !taken_valid || hdr_tag.noise || taken_noise
+  assign hdr_first_of_job = !taken_valid || hdr_tag.noise || taken_noise || hdr_full
                          || (hdr_tag.ctx != taken_ctx) || (hdr_tag.job != taken_job);
   assign hdr_valid = hdr_pending && (!hdr_first_of_job || hdr_released);
 

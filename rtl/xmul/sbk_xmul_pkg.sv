@@ -64,7 +64,10 @@ package sbk_xmul_pkg;
     sbk_frame_kind_e        kind;
     logic                   signal_buffer;
     logic [PLANE_IDX_W-1:0] plane;
-    logic                   final_frame;    // writes the bin's last plane
+    logic [K_W-1:0]         block;
+    logic                   full;           // full-code-space bin
+    logic                   final_frame;    // the bin's last inverse frame
+    logic                   header_frame;   // writes wait for the bin header
     logic                   slot_first;     // restarts the overflow flag
     logic                   parity;         // slot parity
     logic                   safe;
@@ -87,6 +90,15 @@ package sbk_xmul_pkg;
   // First row of a code set, 160 rows per set
   function automatic logic [CHIP_ADDR_W-1:0] set_row(input logic [CODE_SET_W-1:0] set);
     set_row = (CHIP_ADDR_W'(set) << 7) + (CHIP_ADDR_W'(set) << 5);
+  endfunction
+
+  // Channel of a single-channel mode, 1 for the pilot channel
+  function automatic logic single_pilot(input sbk_mode_e mode, input logic channel);
+    case (mode)
+      MODE_PILOT: single_pilot = 1'b1;
+      MODE_DATA:  single_pilot = 1'b0;
+      default:    single_pilot = channel;
+    endcase
   endfunction
 
   function automatic int ones(input logic [FFT_STAGES-1:0] sched);

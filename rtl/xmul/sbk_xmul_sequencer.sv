@@ -83,6 +83,9 @@ module sbk_xmul_sequencer
   // per-entry limits
   logic            [    ENTRIES-1:0]              is_noise;
   logic                                           is_dual;
+  logic                                           is_full;
+  logic                                           two_channels;
+  logic                                           channel_pilot;
   logic            [    ENTRIES-1:0][COUNT_W-1:0] forward_total;
   logic            [            1:0]              replica_total;
   logic            [    ENTRIES-1:0][COUNT_W-1:0] pending;
@@ -98,6 +101,8 @@ module sbk_xmul_sequencer
   logic                                           command_any;
   logic                                           inverse_pilot;
   logic                                           inverse_final;
+  logic                                           inverse_first;
+  logic                                           inverse_header;
   logic            [    SHIFT_W-1:0]              product_shift;
   logic            [      EXP_W-1:0]              input_exp;
   logic            [      EXP_W-1:0]              output_exp;
@@ -117,12 +122,15 @@ module sbk_xmul_sequencer
   // ===========================================================================
 
   // only entry 0 can owe replica frames or issue inverse frames
-  assign is_dual = (entry[0].cmd.mode == MODE_DUAL) && !entry[0].cmd.tag.noise;
+  assign is_dual       = (entry[0].cmd.mode == MODE_DUAL) && !entry[0].cmd.tag.noise;
+  assign is_full       = (entry[0].cmd.mode == MODE_FULL) && !entry[0].cmd.tag.noise;
+  assign two_channels  = is_dual || (is_full && entry[0].cmd.both);
+  assign channel_pilot = single_pilot(entry[0].cmd.mode, entry[0].cmd.channel);
 
   always_comb begin
     if (is_noise[0]) replica_total = 2'd1;
     else if (!entry[0].cmd.new_job) replica_total = 2'd0;
-    else replica_total = is_dual ? 2'd2 : 2'd1;
+    else replica_total = two_channels ? 2'd2 : 2'd1;
   end
 
   always_comb begin
@@ -130,7 +138,9 @@ module sbk_xmul_sequencer
     commands_unfed = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       is_noise[e]      = entry[e].cmd.tag.noise;
-      forward_total[e] = is_noise[e] ? COUNT_W'(1) : COUNT_W'(entry[e].cmd.k);
+      if (is_noise[e]) forward_total[e] = COUNT_W'(1);
+      else if (entry[e].cmd.mode == MODE_FULL) forward_total[e] = COUNT_W'(entry[e].cmd.blocks);
+      else forward_total[e] = COUNT_W'(entry[e].cmd.k);
       pending[e]       = entry[e].forwards - entry[e].inverses;
       unfed[e]         = entry[e].commands - entry[e].forwards;
       if (entry[e].valid) begin
@@ -176,16 +186,21 @@ module sbk_xmul_sequencer
     // replica kind of entry 0
     if (is_noise[0]) replica_kind = FRAME_NOISE_CODE;
     else if (entry[0].replicas != 2'd0) replica_kind = FRAME_REPLICA_P;
-    else if (!is_dual && entry[0].cmd.channel) replica_kind = FRAME_REPLICA_P;
+    else if (!two_channels && channel_pilot) replica_kind = FRAME_REPLICA_P;
     else replica_kind = FRAME_REPLICA_D;
 
     // inverse frame of entry 0
     if (is_noise[0]) inverse_pilot = 1'b0;
-    else if (is_dual) inverse_pilot = entry[0].pilot_next;
-    else inverse_pilot = entry[0].cmd.channel;
+    else if (two_channels) inverse_pilot = entry[0].pilot_next;
+    else inverse_pilot = channel_pilot;
 
     inverse_final = (entry[0].inverses == forward_total[0] - 1'b1)
-                 && (!is_dual || entry[0].pilot_next);
+                 && (!two_channels || entry[0].pilot_next);
+    inverse_first = (entry[0].inverses == '0) && !entry[0].pilot_next;
+
+    // A full-code-space bin sends its header before its first write, because
+    // the combiner must know the mode before block 0 arrives.
+    inverse_header = is_full ? inverse_first : inverse_final;
 
     if (is_noise[0]) inverse_plane = '0;
     else if (is_dual && inverse_pilot) begin
@@ -214,7 +229,7 @@ module sbk_xmul_sequencer
                  && (entry[forward_slot].commands != entry[forward_slot].forwards)) begin
       pick = PICK_FORWARD;
     end else if (entry[0].valid && (entry[0].inverses != entry[0].forwards) && signal_ready
-                 && !(inverse_final && hdr_valid)) begin
+                 && !(inverse_header && hdr_valid)) begin
       pick = PICK_INVERSE;
     end
   end
@@ -238,8 +253,13 @@ module sbk_xmul_sequencer
     chosen_safe             = entry[slot].cmd.safe;
     chosen_parity           = entry[slot].parity;
     chosen_started          = entry[slot].started;
-    chosen_w0               = entry[slot].cmd.w0;
-    chosen_log2_w           = entry[slot].cmd.log2_w;
+    if (entry[slot].cmd.mode == MODE_FULL) begin
+      chosen_w0     = '0;
+      chosen_log2_w = 4'(LOG2_NP);
+    end else begin
+      chosen_w0     = entry[slot].cmd.w0;
+      chosen_log2_w = entry[slot].cmd.log2_w;
+    end
 
     next_feed               = '0;
     next_feed.hdr.tag       = chosen_tag;
@@ -283,7 +303,10 @@ module sbk_xmul_sequencer
         next_feed.hdr.exponent = input_exp;
         next_out.signal_buffer = inverse_buffer;
         next_out.plane         = inverse_plane;
+        next_out.block         = K_W'(entry[0].inverses);
+        next_out.full          = is_full;
         next_out.final_frame   = inverse_final;
+        next_out.header_frame  = inverse_header;
       end
     endcase
     next_out.kind = next_feed.hdr.kind;
@@ -414,7 +437,7 @@ module sbk_xmul_sequencer
               forward_buffer <= !forward_buffer;
             end
             default: begin
-              if (is_dual && !entry[0].pilot_next) begin
+              if (two_channels && !entry[0].pilot_next) begin
                 next[0].pilot_next = 1'b1;
               end else begin
                 next[0].pilot_next = 1'b0;
@@ -476,8 +499,8 @@ module sbk_xmul_sequencer
       hdr_valid <= 1'b0;
       hdr_load  <= 1'b0;
     end else begin
-      hdr_load <= launch && (pick == PICK_INVERSE) && inverse_final;
-      if (launch && (pick == PICK_INVERSE) && inverse_final) begin
+      hdr_load <= launch && (pick == PICK_INVERSE) && inverse_header;
+      if (launch && (pick == PICK_INVERSE) && inverse_header) begin
         hdr_valid <= 1'b1;
       end else if (hdr_ready) begin
         hdr_valid <= 1'b0;
@@ -486,13 +509,15 @@ module sbk_xmul_sequencer
   end
 
   always_ff @(posedge clk) begin
-    if (launch && (pick == PICK_INVERSE) && inverse_final) begin
+    if (launch && (pick == PICK_INVERSE) && inverse_header) begin
       hdr.tag        <= entry[0].cmd.tag;
       hdr.mode       <= entry[0].cmd.mode;
-      hdr.channel    <= entry[0].cmd.channel;
+      hdr.channel    <= channel_pilot;
       hdr.k          <= entry[0].cmd.k;
-      hdr.log2_w     <= entry[0].cmd.log2_w;
-      hdr.w0         <= entry[0].cmd.w0;
+      hdr.blocks     <= entry[0].cmd.blocks;
+      hdr.both       <= entry[0].cmd.both;
+      hdr.log2_w     <= next_out.log2_w;
+      hdr.w0         <= next_out.w0;
       hdr.data_len   <= data_len;
       hdr.pilot_len  <= pilot_len;
       hdr.data_code  <= data_code;

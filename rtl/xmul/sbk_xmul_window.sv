@@ -35,6 +35,9 @@ module sbk_xmul_window
   output logic      [1:0][    PHASE_W-1:0] wr_index,
   output sbk_cplx_t [1:0]                  wr_data,
   output logic      [1:0]                  wr_final,
+  output logic      [EXP_W-1:0]            wr_exponent,
+  output logic      [  K_W-1:0]            wr_block,
+  output logic                             wr_first,
 
   // interlock
   input  logic                 hdr_pending,
@@ -147,9 +150,12 @@ module sbk_xmul_window
   assign read_one = previous_read > write_count;
   assign read_two = previous_read > write_next;
 
+  // A full-code-space bin waits for the previous bin to be read out whole,
+  // because its block 0 starts every running sum.
   assign interlock_ok = !previous_open
-                     || (previous_same_job && ((keep == 2'b11) ? read_two : read_one));
-  assign header_ok = !frame.final_frame || !(hdr_pending && (hdr_tag == frame.tag));
+                     || (previous_same_job && !frame.full
+                         && ((keep == 2'b11) ? read_two : read_one));
+  assign header_ok = !frame.header_frame || !(hdr_pending && (hdr_tag == frame.tag));
   assign may_write    = head_valid && !frame_empty && inverse && !killed
                      && interlock_ok && header_ok && !kill.valid;
 
@@ -166,6 +172,10 @@ module sbk_xmul_window
       wr_final[p] = frame.final_frame;
     end
   end
+
+  assign wr_exponent = head.exponent;
+  assign wr_block    = frame.block;
+  assign wr_first    = beat == '0;
 
   always_comb begin
     consume = 1'b0;
