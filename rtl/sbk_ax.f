@@ -52,6 +52,8 @@ rtl/comb/sbk_comb.sv
 rtl/comb/sbk_comb_control.sv
 rtl/comb/sbk_comb_float.sv
 rtl/comb/sbk_comb_noise.sv
+rtl/comb/sbk_comb_full_lane.sv
+rtl/comb/sbk_comb_full.sv
 rtl/comb/sbk_comb_operands.sv
 rtl/comb/sbk_comb_order.sv
 rtl/comb/sbk_comb_planes.sv

@@ -9,4 +9,6 @@ rtl/comb/sbk_comb_square.sv
 rtl/comb/sbk_comb_float.sv
 rtl/comb/sbk_comb_stage2.sv
 rtl/comb/sbk_comb_noise.sv
+rtl/comb/sbk_comb_full_lane.sv
+rtl/comb/sbk_comb_full.sv
 rtl/comb/sbk_comb.sv

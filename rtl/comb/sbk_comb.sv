@@ -63,7 +63,27 @@ module sbk_comb
   logic                         noise_done;
   sbk_stat_t                    noise_stat;
 
-  assign wr_fire    = planes.wr_valid & {WR_PORTS{planes.wr_ready}};
+  // windowed modes and noise pass, see the full-code-space block below
+  logic                hdr_valid;
+  logic                hdr_ready;
+  logic [WR_PORTS-1:0] wr_valid;
+  logic                wr_ready;
+  logic                end_valid;
+  logic                end_ready;
+  logic [ PHASE_W:0]   read_count;
+  logic                read_all;
+  logic                result_valid;
+  sbk_result_t         result;
+  logic                result_ready;
+  logic                idle;
+
+  // full-code-space access to the planes
+  logic [PLANES-1:0]                full_en;
+  logic [PLANES-1:0]                full_we;
+  logic [PLANES-1:0][WIN_IDX_W-1:0] full_addr;
+  logic [PLANES-1:0][2*MANT_W-1:0]  full_wdata;
+
+  assign wr_fire    = wr_valid & {WR_PORTS{wr_ready}};
   assign plane_fire = noise_write ? '0 : wr_fire;
   assign noise_fire = noise_write ? wr_fire : '0;
 
@@ -74,21 +94,22 @@ module sbk_comb
   sbk_comb_control u_control (
       .clk              (clk),
       .rst_n            (rst_n),
-      .hdr_valid        (planes.hdr_valid),
+      .hdr_valid        (hdr_valid),
       .hdr              (planes.hdr),
-      .hdr_ready        (planes.hdr_ready),
-      .wr_valid         (planes.wr_valid),
+      .hdr_ready        (hdr_ready),
+      .wr_valid         (wr_valid),
       .wr_index         (planes.wr_index),
       .wr_final         (planes.wr_final),
-      .wr_ready         (planes.wr_ready),
+      .wr_ready         (wr_ready),
       .noise_write      (noise_write),
-      .end_valid        (planes.end_valid),
+      .end_valid        (end_valid),
       .end_tag          (planes.end_tag),
       .end_overflow     (planes.end_overflow),
       .end_killed       (planes.end_killed),
-      .end_ready        (planes.end_ready),
-      .read_count       (planes.read_count),
-      .read_all         (planes.read_all),
+      .end_ready        (end_ready),
+      .read_count       (read_count),
+      .read_all         (read_all),
+      .idle             (idle),
       .kill_valid       (kill.valid),
       .kill_tag         (kill.tag),
       .kill_whole_job   (kill.whole_job),
@@ -111,9 +132,9 @@ module sbk_comb
       .phase_valid      (phase_valid),
       .phase            (phase),
       .phase_pop        (phase_pop),
-      .result_valid     (results.valid),
-      .result           (results.result),
-      .result_ready     (results.ready)
+      .result_valid     (result_valid),
+      .result           (result),
+      .result_ready     (result_ready)
   );
 
   // ===========================================================================
@@ -140,7 +161,11 @@ module sbk_comb
       .rd_valid(read_valid),
       .rd_mask (read_mask),
       .rd_index(read_token.index),
-      .rd_data (read_data)
+      .rd_data (read_data),
+      .full_en   (full_en),
+      .full_we   (full_we),
+      .full_addr (full_addr),
+      .full_wdata(full_wdata)
   );
 
   sbk_comb_operands u_operands (
@@ -216,6 +241,79 @@ module sbk_comb
       .exp_base(noise_exp_base),
       .done    (noise_done),
       .stat    (noise_stat)
+  );
+
+  // ===========================================================================
+  // Full code space
+  // ===========================================================================
+
+  // A full-code-space bin takes its header, every plane write and its bin end
+  // while it is open, and its results go out once the windowed modes have
+  // none left. Its bin opens only after every other bin has been read, and
+  // the next one only after its own results and bin end have left.
+  logic                                full_hdr;
+  logic                                full_hdr_ready;
+  logic                                full_open;
+  logic                                full_wr_ready;
+  sbk_tag_t                            full_tag;
+  logic                                full_end;
+  logic                                full_end_ready;
+  logic                                full_result_valid;
+  sbk_result_t                         full_result;
+
+  // Only the parity of the block number decides a K = 2 frame's role.
+  logic unused_block;
+  assign unused_block = ^planes.wr_block[K_W-1:1];
+
+  assign full_hdr = (planes.hdr.mode == MODE_FULL) && !planes.hdr.tag.noise;
+  assign full_end = full_open && (planes.end_tag == full_tag) && !planes.end_killed;
+
+  assign hdr_valid        = planes.hdr_valid && !full_hdr;
+  assign planes.hdr_ready = full_hdr ? full_hdr_ready : hdr_ready;
+  assign wr_valid         = full_open ? '0 : planes.wr_valid;
+  assign planes.wr_ready  = full_open ? full_wr_ready : wr_ready;
+  assign end_valid        = planes.end_valid && !full_end;
+  assign planes.end_ready = full_end ? full_end_ready : end_ready;
+  assign planes.read_count = read_count;
+  assign planes.read_all   = read_all && !full_open;
+  assign results.valid     = result_valid || full_result_valid;
+  assign results.result    = full_result_valid ? full_result : result;
+  assign result_ready      = results.ready && !full_result_valid;
+
+  sbk_comb_full u_full (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hdr_valid     (planes.hdr_valid && full_hdr),
+      .hdr_tag       (planes.hdr.tag),
+      .hdr_k         (planes.hdr.k),
+      .hdr_blocks    (planes.hdr.blocks),
+      .hdr_both      (planes.hdr.both),
+      .hdr_ready     (full_hdr_ready),
+      .open          (full_open),
+      .wr_valid      (full_open ? planes.wr_valid : '0),
+      .wr_lag        (planes.wr_index[0][PHASE_W-2:0]),
+      .wr_data       (planes.wr_data),
+      .wr_final      (planes.wr_final[0]),
+      .wr_exponent   (planes.wr_exponent),
+      .wr_odd        (planes.wr_block[0]),
+      .wr_first      (planes.wr_first),
+      .wr_ready      (full_wr_ready),
+      .full_en       (full_en),
+      .full_we       (full_we),
+      .full_addr     (full_addr),
+      .full_wdata    (full_wdata),
+      .rd_data       (read_data),
+      .tag           (full_tag),
+      .end_valid     (planes.end_valid && full_end),
+      .end_overflow  (planes.end_overflow),
+      .end_ready     (full_end_ready),
+      .kill_valid    (kill.valid),
+      .kill_tag      (kill.tag),
+      .kill_whole_job(kill.whole_job),
+      .coherent_idle (idle),
+      .result_valid  (full_result_valid),
+      .result        (full_result),
+      .result_ready  (results.ready)
   );
 
 endmodule

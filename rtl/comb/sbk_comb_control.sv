@@ -33,6 +33,7 @@ module sbk_comb_control
   // interlock
   output logic [PHASE_W:0] read_count,
   output logic             read_all,
+  output logic             idle,           // no bin held and no result due
 
   // kill
   input logic     kill_valid,
@@ -509,6 +510,8 @@ module sbk_comb_control
       end
     end
   end
+
+  assign idle = (ctx_live == '0) && !pending_valid && !result_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

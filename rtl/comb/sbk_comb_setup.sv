@@ -64,7 +64,7 @@ module sbk_comb_setup
   // ===========================================================================
 
   // The codes are rotated from the incoming header, and the channel bit is not used.
-  assign unused_header = ^{hdr_q.data_code, hdr_q.channel};
+  assign unused_header = ^{hdr_q.data_code, hdr_q.channel, hdr_q.blocks, hdr_q.both};
 
   assign dual = (hdr_q.mode == MODE_DUAL);
   always_comb begin
