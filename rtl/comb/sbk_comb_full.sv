@@ -174,7 +174,7 @@ module sbk_comb_full
 
   always_comb begin
     wr_ready = rst_n && open;
-    if (adding) wr_ready = rst_n && open && (wr_final ? credit_ok : !write_conflict);
+    if (adding) wr_ready = rst_n && open && !write_conflict && (!wr_final || credit_ok);
   end
 
   // ===========================================================================
