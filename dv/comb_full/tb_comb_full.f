@@ -6,4 +6,5 @@ rtl/common/sbk_ram_sp.sv
 rtl/common/sbk_ram_tp.sv
 -f rtl/comb/sbk_comb.f
 dv/checkers/sbk_comb_checker.sv
+dv/checkers/sbk_comb_full_checker.sv
 dv/comb_full/tb_comb_full.sv

@@ -9,6 +9,7 @@ dv/checkers/sbk_wipe_checker.sv
 dv/checkers/sbk_fft_checker.sv
 dv/checkers/sbk_xmul_checker.sv
 dv/checkers/sbk_comb_checker.sv
+dv/checkers/sbk_comb_full_checker.sv
 dv/checkers/sbk_peak_checker.sv
 dv/checkers/sbk_peak_list_checker.sv
 dv/checkers/sbk_async_fifo_checker.sv
