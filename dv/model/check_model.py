@@ -246,51 +246,75 @@ def round_shift(value, shift):
 
 
 def combiner_direct(mode, k, data_chip, pilot_chip, operand, exponent):
-    """Direct sums of the datapath specification, sections 8.2 to 8.9."""
+    """Direct sums of the datapath specification, sections 8.2 to 8.11."""
     nd = len(data_chip)
     npl = len(pilot_chip)
     used = list(range(k)) + (list(range(10, 10 + k)) if mode == 0 else [])
     top = max(exponent[p] for p in used)
     aligned = {p: [round_shift(v, min(top - exponent[p], 19)) for v in operand[p]] for p in used}
     pilot_base = 10 if mode == 0 else 0
-    best = None
-    hypotheses = 0
+    candidates = []
     minority = 0
-    for q in range(npl):
-        window = [pilot_chip[(q + b) % npl] for b in range(k)]
-        minority += min(window.count(-1), window.count(1))
-        pilot = [sum(window[b] * aligned[pilot_base + b][c] for b in range(k)) for c in (0, 1)]
-        if mode == 1:
-            candidates = [(pilot, q)]
-        else:
-            d = q % nd
-            first = [sum(data_chip[d + b] * aligned[b][c] for b in range(k) if d + b < nd)
-                     for c in (0, 1)]
-            second = [sum(data_chip[d + b - nd] * aligned[b][c] for b in range(k) if d + b >= nd)
-                      for c in (0, 1)]
-            pairs = [(1, 1), (-1, -1)] + ([(1, -1), (-1, 1)] if d + k - 1 >= nd else [])
-            candidates = [([pilot[c] + a * first[c] + b * second[c] for c in (0, 1)],
-                           q | ((a < 0) << 16) | ((b < 0) << 17)) for a, b in pairs]
-        for total, combination in candidates:
-            stat = to_float(total[0] ** 2 + total[1] ** 2, 2 * top)
-            hypotheses += 1
-            if best is None or stat > best[0]:
-                best = (stat, combination)
-    accesses = k + minority + (nd * k if mode == 0 else 0)
-    return best[0], best[1], hypotheses, accesses
+
+    def data_parts(d):
+        first = [sum(data_chip[d + b] * aligned[b][c] for b in range(k) if d + b < nd)
+                 for c in (0, 1)]
+        second = [sum(data_chip[d + b - nd] * aligned[b][c] for b in range(k) if d + b >= nd)
+                  for c in (0, 1)]
+        return first, second
+
+    if mode == 3:
+        for h in range(1 << (k - 1)):
+            signs = [1] + [-1 if (h >> (b - 1)) & 1 else 1 for b in range(1, k)]
+            candidates.append(([sum(signs[b] * aligned[b][c] for b in range(k)) for c in (0, 1)], h))
+        accesses = k
+    elif mode == 2:
+        for d in range(nd):
+            first, second = data_parts(d)
+            candidates.append(([first[c] + second[c] for c in (0, 1)], d))
+            if d + k - 1 >= nd:
+                candidates.append(([first[c] - second[c] for c in (0, 1)], d | (1 << 17)))
+        accesses = nd * k
+    else:
+        for q in range(npl):
+            window = [pilot_chip[(q + b) % npl] for b in range(k)]
+            minority += min(window.count(-1), window.count(1))
+            pilot = [sum(window[b] * aligned[pilot_base + b][c] for b in range(k)) for c in (0, 1)]
+            if mode == 1:
+                candidates.append((pilot, q))
+                continue
+            first, second = data_parts(q % nd)
+            pairs = [(1, 1), (-1, -1)] + ([(1, -1), (-1, 1)] if q % nd + k - 1 >= nd else [])
+            candidates += [([pilot[c] + a * first[c] + b * second[c] for c in (0, 1)],
+                            q | ((a < 0) << 16) | ((b < 0) << 17)) for a, b in pairs]
+        accesses = k + minority + (nd * k if mode == 0 else 0)
+
+    best = None
+    for total, combination in candidates:
+        stat = to_float(total[0] ** 2 + total[1] ** 2, 2 * top)
+        if best is None or stat > best[0]:
+            best = (stat, combination)
+    return best[0], best[1], len(candidates), accesses
 
 
 def check_combiner_direct(driver, checker, rng, trials):
     mismatches = 0
     for trial in range(trials):
-        mode = int(rng.integers(0, 2))
+        mode = trial % 4 if trial % 8 < 4 else int(rng.integers(0, 4))
         if mode == 0:
             nd, npl = [(10, 20), (20, 100), (4, 100), (4, 20)][trial % 4]
             k = int(rng.integers(1, min(nd, 10) + 1))
-        else:
+        elif mode == 1:
             npl = [20, 100, 4, 25][trial % 4]
             nd = 1
             k = int(rng.integers(1, 21))
+        elif mode == 2:
+            nd = [4, 10, 20, 7][trial % 4]
+            npl = 1
+            k = int(rng.integers(1, min(nd, 20) + 1))
+        else:
+            nd = npl = 1
+            k = int(rng.integers(1, 11))
         data_chip = [int(c) for c in rng.choice([-1, 1], nd)]
         pilot_chip = [int(c) for c in rng.choice([-1, 1], npl)]
         exponent = [int(e) for e in rng.integers(10, 40, 20)]
@@ -312,6 +336,235 @@ def check_combiner_direct(driver, checker, rng, trials):
                 print(f"  mode {mode} K {k} N_d {nd} N_p {npl}: model {got}, direct {expected}")
     checker.expect(mismatches == 0, "combiner against direct sums",
                    f"{mismatches} of {trials} random phases differ")
+
+
+# =============================================================================
+# Data and exhaustive modes: counts and coherent sums
+# =============================================================================
+
+
+def comb_lines(mode, k, data_chip, pilot_chip, exponent, operand):
+    lines = ["init 15", f"comb_setup {mode} {k} {len(data_chip)} {len(pilot_chip)}"]
+    lines += [f"comb_chip 0 {i} {int(c < 0)}" for i, c in enumerate(data_chip)]
+    lines += [f"comb_chip 1 {i} {int(c < 0)}" for i, c in enumerate(pilot_chip)]
+    lines += [f"comb_operand {p} {exponent[p]} {operand[p][0]} {operand[p][1]}"
+              for p in range(20)]
+    return lines + ["comb_eval"]
+
+
+def comb_words(driver, lines):
+    words = driver.run(lines)[-1].split()
+    return int(words[1], 0), int(words[2], 0), int(words[3]), int(words[4])
+
+
+def check_new_mode_counts(driver, checker, rng):
+    # exhaustive K = 1 to 10: 2^(K-1) hypotheses and K accesses
+    wrong = []
+    for k in range(1, 11):
+        exponent = [int(e) for e in rng.integers(20, 30, 20)]
+        operand = [[int(v) for v in rng.integers(-5000, 5000, 2)] for _ in range(20)]
+        _, _, hypotheses, accesses = comb_words(driver, comb_lines(3, k, [1], [1], exponent, operand))
+        if hypotheses != 2 ** (k - 1) or accesses != k:
+            wrong.append((k, hypotheses, accesses))
+    checker.expect(not wrong, "exhaustive K=1..10 counts", f"2^(K-1) hypotheses, K accesses, wrong {wrong}")
+
+    # data K = 1 to min(N_d, 20): N_d + K - 1 hypotheses and N_d K accesses
+    for nd in (4, 10, 20):
+        wrong = []
+        data_chip = [int(c) for c in rng.choice([-1, 1], nd)]
+        for k in range(1, min(nd, 20) + 1):
+            exponent = [int(e) for e in rng.integers(20, 30, 20)]
+            operand = [[int(v) for v in rng.integers(-5000, 5000, 2)] for _ in range(20)]
+            _, _, hypotheses, accesses = comb_words(driver, comb_lines(2, k, data_chip, [1],
+                                                                       exponent, operand))
+            if hypotheses != nd + k - 1 or accesses != nd * k:
+                wrong.append((k, hypotheses, accesses))
+        checker.expect(not wrong, f"data N_d={nd} K=1..{min(nd, 20)} counts",
+                       f"N_d + K - 1 hypotheses, N_d K accesses, wrong {wrong}")
+
+
+def data_unique(data_chip, k, d, b_sign):
+    """No other data hypothesis has the same chips over the K blocks, up to one sign."""
+    nd = len(data_chip)
+
+    def pattern(align, sign):
+        return np.array([data_chip[align + b] if align + b < nd else sign * data_chip[align + b - nd]
+                         for b in range(k)])
+    mine = pattern(d, b_sign)
+    for other in range(nd):
+        for sign in ((1, -1) if other + k - 1 >= nd else (1,)):
+            if (other, sign) == (d, b_sign):
+                continue
+            theirs = pattern(other, sign)
+            if np.array_equal(theirs, mine) or np.array_equal(theirs, -mine):
+                return False
+    return True
+
+
+def check_new_mode_coherent(driver, checker, rng, trials):
+    stat_wrong = 0
+    combination_wrong = 0
+    combination_checked = 0
+    for trial in range(trials):
+        exhaustive = trial % 2 == 0
+        if exhaustive:
+            k = [1, 10][trial // 2 % 2] if trial < 8 else int(rng.integers(1, 11))
+            nd = 1
+            h = int(rng.integers(0, 1 << (k - 1)))
+            signs = np.array([1] + [-1 if (h >> (b - 1)) & 1 else 1 for b in range(1, k)])
+            data_chip = [1]
+            combination = h
+            unique = True
+        else:
+            nd = [4, 10, 20][trial // 2 % 3]
+            k = [1, min(nd, 20)][trial // 6 % 2] if trial < 24 else int(rng.integers(1, nd + 1))
+            data_chip = [int(c) for c in rng.choice([-1, 1], nd)]
+            d = int(rng.integers(0, nd))
+            crosses = d + k - 1 >= nd
+            b_sign = -1 if crosses and rng.integers(0, 2) else 1
+            signs = np.array([data_chip[d + b] if d + b < nd else b_sign * data_chip[d + b - nd]
+                              for b in range(k)])
+            combination = d | ((b_sign < 0) << 17)
+            unique = data_unique(data_chip, k, d, b_sign)
+        if rng.integers(0, 2):
+            signs = -signs
+
+        # operands that add up coherently, exponents spread under the largest
+        top = int(rng.integers(25, 45))
+        exponent = [top - int(rng.integers(0, 4)) for _ in range(20)]
+        exponent[int(rng.integers(0, k))] = top
+        amplitude = complex(int(rng.integers(1, 1500)), int(rng.integers(-1500, 1500)))
+        operand = [[0, 0] for _ in range(20)]
+        for b in range(k):
+            shift = top - exponent[b]
+            value = signs[b] * amplitude * 2 ** shift
+            operand[b] = [int(value.real), int(value.imag)]
+
+        stat, got, _, _ = comb_words(driver, comb_lines(2 if not exhaustive else 3, k, data_chip, [1],
+                                                        exponent, operand))
+        coherent = np.abs(k * amplitude) ** 2
+        expected = to_float(int(round(coherent)), 2 * top)
+        if stat != expected:
+            stat_wrong += 1
+            if stat_wrong <= 3:
+                print(f"  {'exhaustive' if exhaustive else 'data'} K {k} N_d {nd}: stat 0x{stat:08x}, "
+                      f"coherent sum 0x{expected:08x}")
+        if unique:
+            combination_checked += 1
+            if got != combination:
+                combination_wrong += 1
+                if combination_wrong <= 3:
+                    print(f"  {'exhaustive' if exhaustive else 'data'} K {k} N_d {nd}: "
+                          f"combination 0x{got:x}, planted 0x{combination:x}")
+    checker.expect(stat_wrong == 0, "data and exhaustive coherent sums",
+                   f"{stat_wrong} of {trials} statistics differ from the NumPy coherent sum")
+    checker.expect(combination_wrong == 0 and combination_checked > trials // 2,
+                   "data and exhaustive planted combinations",
+                   f"{combination_wrong} of {combination_checked} unique combinations differ")
+
+
+# =============================================================================
+# Full-code-space sum
+# =============================================================================
+
+
+def full_space_reference(k, frames):
+    """Running sum of the datapath specification, section 13, on Python integers."""
+    gain = 5 if k == 1 else 7
+    lags = len(frames[0][0])
+    mantissa = [0] * lags
+    exponent = None
+    terms = []
+    if k == 1:
+        for values, e in frames:
+            terms.append(([v.real ** 2 + v.imag ** 2 for v in values], 2 * e))
+    else:
+        for m in range(len(frames) // 2):
+            (v0, e0), (v1, e1) = frames[2 * m], frames[2 * m + 1]
+            top = max(e0, e1)
+            term = []
+            for a, b in zip(v0, v1):
+                a0 = complex(round_shift(int(a.real), min(top - e0, 19)), round_shift(int(a.imag), min(top - e0, 19)))
+                a1 = complex(round_shift(int(b.real), min(top - e1, 19)), round_shift(int(b.imag), min(top - e1, 19)))
+                term.append(max(abs(a0 + a1) ** 2, abs(a0 - a1) ** 2))
+            terms.append((term, 2 * top))
+    widest = 0
+    for term, t in terms:
+        new = t + gain if exponent is None else max(exponent, t + gain)
+        d = 0 if exponent is None else new - exponent
+        c = new - t
+        for n in range(lags):
+            value = mantissa[n]
+            if d >= 36:
+                value = 0
+            elif d > 0:
+                value = (value + (1 << (d - 1))) >> d
+            value += (int(round(term[n])) + (1 << (c - 1))) >> c
+            mantissa[n] = value
+            widest = max(widest, value)
+        exponent = new
+    return mantissa, exponent, widest
+
+
+def check_full_space(driver, checker, rng):
+    lags = 64
+    cases = ((1, 20, "random"), (1, 40, "strong"), (2, 20, "random"), (2, 20, "strong"),
+             (1, 1, "random"), (1, 40, "full scale"), (2, 40, "full scale"))
+    for k, blocks, kind in cases:
+        frames = []
+        for b in range(blocks):
+            e = int(rng.integers(20, 34))
+            scale = 131071 if kind == "strong" else int(rng.integers(100, 131071))
+            values = rng.integers(-scale, scale + 1, lags) + 1j * rng.integers(-scale, scale + 1, lags)
+            if kind == "strong" and b == blocks - 1:
+                e += 9
+            if kind == "full scale":
+                e = 30
+                values = np.full(lags, -131072 - 131072j) if k == 1 or b % 2 == 0 else \
+                    np.full(lags, -131072 - 131072j) * rng.choice([-1, 1], lags)
+            frames.append((values, e))
+        lines = ["init 15", f"full_begin {k} {lags}"]
+        for values, e in frames:
+            lines += [f"full_lag {n} {int(v.real)} {int(v.imag)}" for n, v in enumerate(values)]
+            lines.append(f"full_frame {e}")
+        lines.append(f"full_out {lags}")
+        out = driver.run(lines)
+        exponent = int(out[0].split()[1])
+        mantissa = [int(line.split()[2]) for line in out[1:]]
+        stats = [int(line.split()[3], 0) for line in out[1:]]
+        expected, expected_exponent, widest = full_space_reference(k, frames)
+        label = f"full space K={k} B={blocks} {kind}"
+        checker.expect(mantissa == expected and exponent == expected_exponent, label,
+                       f"running sum bit-exact against the Python reference, X = {exponent}")
+        checker.expect(widest < 1 << 36, label, f"largest mantissa {widest} below 2^36")
+        checker.expect(stats == [to_float(m, exponent) for m in expected], label,
+                       "statistic words F(M[n], X)")
+
+        # Against the exact non-coherent sum in double precision. Each added
+        # term and each rescale rounds by at most half a unit of 2^X, and with
+        # K = 2 the aligned operand of the lower exponent is rounded by up to
+        # sqrt(2)/2 units of 2^E, which moves |A_0 +- A_1|^2 by 2|S| delta + delta^2.
+        delta = np.sqrt(2.0) / 2.0
+        if k == 1:
+            exact = sum(np.abs(v) ** 2 * 2.0 ** (2 * e) for v, e in frames)
+            align = 0.0
+        else:
+            exact = 0.0
+            align = 0.0
+            for m in range(blocks // 2):
+                (v0, e0), (v1, e1) = frames[2 * m], frames[2 * m + 1]
+                plus = np.abs(v0 * 2.0 ** e0 + v1 * 2.0 ** e1)
+                minus = np.abs(v0 * 2.0 ** e0 - v1 * 2.0 ** e1)
+                exact = exact + np.maximum(plus, minus) ** 2
+                unit = 2.0 ** max(e0, e1) if e0 != e1 else 0.0
+                align = align + 2.0 * np.maximum(plus, minus) * delta * unit + (delta * unit) ** 2
+        model = np.array(mantissa, dtype=float) * 2.0 ** exponent
+        allowed = align + 2 * len(frames) * 2.0 ** (exponent - 1)
+        error = np.max(np.abs(model - exact) / allowed)
+        bound = 1.0
+        checker.expect(error <= bound, label,
+                       f"error against the double-precision sum at most {error:.3f} of its "
+                       f"rounding bound")
 
 
 def to_float(value, exponent):
@@ -439,6 +692,122 @@ def check_job(driver, checker, rng, n0, w0):
                    f"{record[0] >> 24} retries")
 
 
+def tiered_snapshot(rng, codes, n0, offset, nav, cn0, carrier, rate, periods, start):
+    """4-bit snapshot of a tiered signal, data on I and pilot on Q, in Gaussian noise."""
+    np_len = 1 << 14
+    fs = 20.46e6
+    sigma = 4.0
+    (data_primary, data_secondary), (pilot_primary, pilot_secondary) = codes
+    rho = rate / 2.0 ** 30
+    count = int(start + (periods + 1) * np_len * rho) + 8
+    t_out = (np.arange(count) - start) / rho
+    chip_time = (t_out - n0) * 10230.0 / np_len
+    period = np.floor(chip_time / 10230.0).astype(np.int64)
+    chip = np.floor(chip_time).astype(np.int64) % 10230
+    nd = len(data_secondary)
+    tier = period + offset
+    data = (data_primary[chip] * np.array(data_secondary)[tier % nd]
+            * np.array(nav)[tier // nd])
+    pilot = pilot_primary[chip] * np.array(pilot_secondary)[tier % len(pilot_secondary)]
+    amplitude = np.sqrt(10 ** (cn0 / 10) * 2 * sigma ** 2 / fs / 2)
+    phase = 2 * np.pi * t_out * carrier / 2.0 ** 32 + 0.7
+    signal = amplitude * (data + 1j * pilot) * np.exp(1j * phase)
+    noisy = signal + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    code_i = np.clip(np.round((noisy.real + 15) / 2), 0, 15).astype(int)
+    code_q = np.clip(np.round((noisy.imag + 15) / 2), 0, 15).astype(int)
+    return [(q << 4) | c for c, q in zip(code_i, code_q)]
+
+
+def first_matching(hypotheses, truth):
+    """Index order: the first hypothesis whose chips equal the truth up to one sign."""
+    truth = np.array(truth)
+    for chips, combination in hypotheses:
+        if np.array_equal(chips, truth) or np.array_equal(chips, -truth):
+            return combination
+    return None
+
+
+def check_mode_job(driver, checker, rng, label, mode, k, channel=0, blocks=0, both=0, nd=4):
+    """One job of a single-channel or full-code-space mode on a synthetic signal."""
+    np_len = 1 << 14
+    bins = 3
+    n0 = int(rng.integers(0, np_len))
+    offset = int(rng.integers(0, 400))
+    periods = blocks if mode == 4 else k
+    full = mode == 4
+    log2_w = 7
+    w0 = (n0 - int(rng.integers(2, 126))) % np_len
+    nav = [int(c) for c in rng.choice([-1, 1], 200)]
+    data_secondary = [int(c) for c in rng.choice([-1, 1], nd)]
+    pilot_secondary = [-1 if c == "1" else 1 for c in NH20]
+    codes = [(rng.choice([-1, 1], 10230), data_secondary), (rng.choice([-1, 1], 10230), pilot_secondary)]
+    rate = 20460 << 16
+    df = (1 << 32) // (2 * max(periods, 1) * np_len)
+    f0 = 98765
+    cn0 = 47.0 if full else 45.0
+    snapshot = tiered_snapshot(rng, codes, n0, offset, nav, cn0, f0 + df, rate, periods, 2)
+
+    lines = ["init 15"]
+    for s, (primary, secondary) in enumerate(codes):
+        lines += [f"code {s} {w} {v}" for w, v in enumerate(code_words(primary, secondary))]
+    lines += [f"code 2 {w} {v}" for w, v in enumerate(code_words(rng.choice([-1, 1], 10230), [1]))]
+    lines += [f"snap {i} {v}" for i, v in enumerate(snapshot)]
+    desc = [0] * 16
+    desc[0] = (mode | (channel << 3) | (k << 4) | (log2_w << 9) | (bins << 16)
+               | (blocks << 24) | (both << 29))
+    desc[1] = 0 | (1 << 4) | (2 << 8)
+    desc[2] = w0
+    desc[3] = f0
+    desc[4] = df
+    desc[5] = rate
+    desc[7] = 2
+    desc[8] = len(snapshot)
+    desc[9] = 40 * 16
+    lines += [f"desc {i} {v}" for i, v in enumerate(desc)]
+    lines += ["run 2 9", "record"] + [f"results {b}" for b in range(bins)]
+    out = driver.run(lines)
+    record = [int(line.split()[2], 0) for line in out if line.startswith("record")]
+    results = [[int(w, 0) for w in line.split()[1:]] for line in out if line.startswith("result ")]
+
+    # hypothesis and access counts from the formulas
+    window = np_len if full else 1 << log2_w
+    if mode == 2:
+        per_phase = (nd + k - 1, nd * k)
+    elif mode == 3:
+        per_phase = (2 ** (k - 1), k)
+    else:
+        per_phase = (blocks if k == 1 else blocks // 2, blocks * (2 if both else 1))
+    checker.expect(record[5] == per_phase[0] * window * bins and record[6] == per_phase[1] * window * bins,
+                   label, f"hypotheses {record[5]} and accesses {record[6]} == "
+                   f"{per_phase[0]} and {per_phase[1]} per phase over {window} phases and {bins} bins")
+    checker.expect(len(results) == window * bins, label, f"{len(results)} phase results")
+
+    # injected signal and its combination
+    tier = offset
+    if mode == 2 or (mode == 3 and channel == 0):
+        truth = [data_secondary[(tier + b) % nd] * nav[(tier + b) // nd] for b in range(k)]
+    else:
+        truth = [pilot_secondary[(tier + b) % 20] for b in range(k)]
+    if mode == 2:
+        hypotheses = []
+        for d in range(nd):
+            for sign in ((1, -1) if d + k - 1 >= nd else (1,)):
+                chips = [data_secondary[d + b] if d + b < nd else sign * data_secondary[d + b - nd]
+                         for b in range(k)]
+                hypotheses.append((np.array(chips), d | ((sign < 0) << 17)))
+        expected = first_matching(hypotheses, truth)
+    elif mode == 3:
+        expected = sum(1 << (b - 1) for b in range(1, k) if truth[b] != truth[0])
+    else:
+        expected = 0
+    best_phase = record[9] & 0x3FFF
+    best_bin = (record[9] >> 16) & 0xFF
+    checker.expect(best_phase == n0 and best_bin == 1 and record[10] == expected, label,
+                   f"best peak bin {best_bin} phase {best_phase} combination 0x{record[10]:x}, "
+                   f"injected bin 1 phase {n0} combination 0x{expected:x}")
+    check_record_from_results(checker, label, record, results, np_len, 40 * 16)
+
+
 def peak_list(results, np_len):
     """Staged peak list of the datapath specification, section 11, for committed bins."""
     peaks = []
@@ -528,10 +897,19 @@ def main():
         check_round_trip(driver, checker, rng, log2_n)
         check_overflow(driver, checker, log2_n)
     check_combiner(driver, checker, rng)
-    check_combiner_direct(driver, checker, rng, 200)
+    check_combiner_direct(driver, checker, rng, 400)
+    check_new_mode_counts(driver, checker, rng)
+    check_new_mode_coherent(driver, checker, rng, 200)
+    check_full_space(driver, checker, rng)
     check_job(driver, checker, rng, n0=5000, w0=4900)
     check_job(driver, checker, rng, n0=30, w0=16300)
     check_retry(driver, checker, rng)
+    check_mode_job(driver, checker, rng, "data E5b-like N_d=4 K=4 job", 2, 4, nd=4)
+    check_mode_job(driver, checker, rng, "data E5a-like N_d=20 K=6 job", 2, 6, nd=20)
+    check_mode_job(driver, checker, rng, "exhaustive pilot K=6 job", 3, 6, channel=1)
+    check_mode_job(driver, checker, rng, "exhaustive data K=5 job", 3, 5, channel=0, nd=10)
+    check_mode_job(driver, checker, rng, "full space K=1 both B=4 job", 4, 1, blocks=4, both=1)
+    check_mode_job(driver, checker, rng, "full space K=2 pilot B=4 job", 4, 2, channel=1, blocks=4)
 
     print(f"{'FAILED' if checker.failures else 'PASSED'} with {checker.failures} failures")
     return 1 if checker.failures else 0

@@ -207,7 +207,7 @@ CombResult comb_phase(const CombConfig& config,
   for (int p : planes) top = std::max(top, exponent[p]);
   std::array<Cplx, kPlanes> aligned {};
   for (int p : planes) {
-    const int shift = std::min(top - exponent[p], 19);
+    const int shift = std::min(top - exponent[p], kShiftCap);
     aligned[p].re = round_shift(operand[p].re, shift);
     aligned[p].im = round_shift(operand[p].im, shift);
   }
@@ -216,6 +216,7 @@ CombResult comb_phase(const CombConfig& config,
   const int np = config.pilot_len;
   const int nd = config.data_len;
 
+  // ties keep the lowest hypothesis index
   CombResult result;
   bool first = true;
   uint32_t index = 0;
@@ -230,6 +231,56 @@ CombResult comb_phase(const CombConfig& config,
     }
     ++index;
   };
+
+  // exhaustive sign patterns, R_0 fixed at +1
+  if (config.mode == kModeExhaustive) {
+    for (uint32_t h = 0; h < (1u << (k_blocks - 1)); ++h) {
+      Cplx sum = aligned[0];
+      for (int k = 1; k < k_blocks; ++k) {
+        const int sign = ((h >> (k - 1)) & 1u) ? -1 : 1;
+        sum.re += sign * aligned[k].re;
+        sum.im += sign * aligned[k].im;
+      }
+      offer(sum, h);
+    }
+    result.hypotheses = index;
+    result.accesses = k_blocks;
+    return result;
+  }
+
+  // data sums on either side of the symbol boundary
+  auto data_parts = [&](int d, Cplx& first_part, Cplx& second_part) {
+    first_part = Cplx {};
+    second_part = Cplx {};
+    for (int k = 0; k < k_blocks; ++k) {
+      if (d + k < nd) {
+        const int chip = config.data_chip[d + k];
+        first_part.re += chip * aligned[k].re;
+        first_part.im += chip * aligned[k].im;
+      } else {
+        const int chip = config.data_chip[d + k - nd];
+        second_part.re += chip * aligned[k].re;
+        second_part.im += chip * aligned[k].im;
+      }
+    }
+  };
+
+  if (config.mode == kModeData) {
+    for (int d = 0; d < nd; ++d) {
+      Cplx first_part;
+      Cplx second_part;
+      data_parts(d, first_part, second_part);
+      offer({first_part.re + second_part.re, first_part.im + second_part.im},
+            static_cast<uint32_t>(d));
+      if (d + k_blocks - 1 >= nd) {
+        offer({first_part.re - second_part.re, first_part.im - second_part.im},
+              static_cast<uint32_t>(d) | (1u << 17));
+      }
+    }
+    result.hypotheses = index;
+    result.accesses = nd * k_blocks;
+    return result;
+  }
 
   // pilot correlations and minorities
   uint32_t minority_sum = 0;
@@ -257,17 +308,7 @@ CombResult comb_phase(const CombConfig& config,
     const int d = q % nd;
     Cplx first_part;
     Cplx second_part;
-    for (int k = 0; k < k_blocks; ++k) {
-      if (d + k < nd) {
-        const int chip = config.data_chip[d + k];
-        first_part.re += chip * aligned[k].re;
-        first_part.im += chip * aligned[k].im;
-      } else {
-        const int chip = config.data_chip[d + k - nd];
-        second_part.re += chip * aligned[k].re;
-        second_part.im += chip * aligned[k].im;
-      }
-    }
+    data_parts(d, first_part, second_part);
 
     const bool crosses = d + k_blocks - 1 >= nd;
     const int pairs = crosses ? 4 : 2;
@@ -289,6 +330,82 @@ CombResult comb_phase(const CombConfig& config,
 }
 
 // =============================================================================
+// Full-code-space running sum
+// =============================================================================
+
+void FullSpaceSum::begin(int k, int lags) {
+  k_ = k;
+  exponent_ = 0;
+  terms_ = 0;
+  wide_ = false;
+  holding_ = false;
+  held_.clear();
+  mantissa_.assign(lags, 0);
+}
+
+void FullSpaceSum::frame(const std::vector<Cplx>& lag, int exponent) {
+  const int lags = static_cast<int>(mantissa_.size());
+  std::vector<uint64_t> term(lags);
+
+  if (k_ == 1) {
+    for (int n = 0; n < lags; ++n) {
+      term[n] = static_cast<uint64_t>(lag[n].re * lag[n].re) +
+                static_cast<uint64_t>(lag[n].im * lag[n].im);
+    }
+    add(term, 2 * exponent, kFullGainK1);
+    return;
+  }
+
+  // first block of a pair waits for the second
+  if (!holding_) {
+    held_.assign(lag.begin(), lag.begin() + lags);
+    held_exponent_ = exponent;
+    holding_ = true;
+    return;
+  }
+  holding_ = false;
+
+  const int top = std::max(held_exponent_, exponent);
+  const int shift0 = std::min(top - held_exponent_, kShiftCap);
+  const int shift1 = std::min(top - exponent, kShiftCap);
+  for (int n = 0; n < lags; ++n) {
+    const int64_t a0_re = round_shift(held_[n].re, shift0);
+    const int64_t a0_im = round_shift(held_[n].im, shift0);
+    const int64_t a1_re = round_shift(lag[n].re, shift1);
+    const int64_t a1_im = round_shift(lag[n].im, shift1);
+    const int64_t sum_re = a0_re + a1_re;
+    const int64_t sum_im = a0_im + a1_im;
+    const int64_t diff_re = a0_re - a1_re;
+    const int64_t diff_im = a0_im - a1_im;
+    const uint64_t plus = static_cast<uint64_t>(sum_re * sum_re + sum_im * sum_im);
+    const uint64_t minus = static_cast<uint64_t>(diff_re * diff_re + diff_im * diff_im);
+    term[n] = std::max(plus, minus);
+  }
+  add(term, 2 * top, kFullGainK2);
+}
+
+void FullSpaceSum::add(const std::vector<uint64_t>& term, int term_exponent, int gain) {
+  const int next = terms_ == 0 ? term_exponent + gain : std::max(exponent_, term_exponent + gain);
+  const int rescale = terms_ == 0 ? 0 : next - exponent_;
+  const int narrow = next - term_exponent;
+  for (size_t n = 0; n < mantissa_.size(); ++n) {
+    uint64_t value = mantissa_[n];
+    if (rescale >= kFullMantissaBits) {
+      value = 0;
+    } else if (rescale > 0) {
+      value = (value + (uint64_t(1) << (rescale - 1))) >> rescale;
+    }
+    value += (term[n] + (uint64_t(1) << (narrow - 1))) >> narrow;
+    if (value >> kFullMantissaBits) wide_ = true;
+    mantissa_[n] = value;
+  }
+  exponent_ = next;
+  ++terms_;
+}
+
+uint32_t FullSpaceSum::stat(int n) const { return to_float(mantissa_[n], exponent_); }
+
+// =============================================================================
 // Model state
 // =============================================================================
 
@@ -308,6 +425,8 @@ void Model::init(int log2_n) {
   comb_operand_.fill(Cplx {});
   comb_exponent_.fill(0);
   comb_result_ = CombResult {};
+  full_sum_.begin(1, 0);
+  full_frame_.clear();
 }
 
 void Model::code_word(int set, int word, uint32_t data) {
@@ -353,6 +472,8 @@ Descriptor Model::descriptor() const {
   desc.k         = (desc_[0] >> 4) & 0x1F;
   desc.log2_w    = (desc_[0] >> 9) & 0xF;
   desc.bin_count = (desc_[0] >> 16) & 0xFF;
+  desc.blocks    = (desc_[0] >> 24) & 0x1F;
+  desc.both      = ((desc_[0] >> 29) & 1) != 0;
   desc.data_set  = desc_[1] & 0xF;
   desc.pilot_set = (desc_[1] >> 4) & 0xF;
   desc.noise_set = (desc_[1] >> 8) & 0xF;
@@ -503,6 +624,35 @@ bool Model::noise_pass(const Descriptor& desc, bool safe, uint32_t& mean) const 
 // One Doppler bin
 // =============================================================================
 
+int job_channels(const Descriptor& desc) {
+  switch (desc.mode) {
+    case kModeDual:
+      return 3;
+    case kModePilot:
+      return 2;
+    case kModeData:
+      return 1;
+    case kModeFull:
+      if (desc.both && desc.k == 1) return 3;
+      return desc.channel ? 2 : 1;
+    default:
+      return desc.channel ? 2 : 1;
+  }
+}
+
+CombConfig Model::comb_config(const Descriptor& desc) const {
+  CombConfig config;
+  config.mode = desc.mode;
+  config.k = desc.k;
+  config.data_len = std::max(1, secondary_len(desc.data_set));
+  config.pilot_len = std::max(1, secondary_len(desc.pilot_set));
+  for (int i = 0; i < kSecondaryMax; ++i) {
+    config.data_chip[i] = secondary_chip(desc.data_set, i);
+    config.pilot_chip[i] = secondary_chip(desc.pilot_set, i);
+  }
+  return config;
+}
+
 bool Model::run_bin(const Descriptor& desc, int bin, bool safe,
                     const Spectrum& data_code, const Spectrum& pilot_code,
                     std::vector<PhaseResult>& results, uint32_t& hypotheses,
@@ -512,6 +662,7 @@ bool Model::run_bin(const Descriptor& desc, int bin, bool safe,
   const int np = n / 2;
   const int window = 1 << desc.log2_w;
   const bool dual = desc.mode == kModeDual;
+  const bool pilot_only = job_channels(desc) == 2;
   const uint32_t fwd_sched = safe ? sched_safe(log2_n) : sched_fwd_nominal(log2_n);
   const uint32_t inv_sched = safe ? sched_safe(log2_n) : sched_inv_nominal(log2_n);
 
@@ -526,22 +677,17 @@ bool Model::run_bin(const Descriptor& desc, int bin, bool safe,
       plane[k] = inverse(signal, data_code, false, inv_sched);
       plane[10 + k] = inverse(signal, pilot_code, true, inv_sched);
       overflow |= plane[k].overflow || plane[10 + k].overflow;
-    } else {
+    } else if (pilot_only) {
       plane[k] = inverse(signal, pilot_code, true, inv_sched);
+      overflow |= plane[k].overflow;
+    } else {
+      plane[k] = inverse(signal, data_code, false, inv_sched);
       overflow |= plane[k].overflow;
     }
   }
 
   // combiner configuration
-  CombConfig config;
-  config.mode = dual ? kModeDual : kModePilot;
-  config.k = desc.k;
-  config.data_len = std::max(1, secondary_len(desc.data_set));
-  config.pilot_len = std::max(1, secondary_len(desc.pilot_set));
-  for (int i = 0; i < kSecondaryMax; ++i) {
-    config.data_chip[i] = secondary_chip(desc.data_set, i);
-    config.pilot_chip[i] = secondary_chip(desc.pilot_set, i);
-  }
+  const CombConfig config = comb_config(desc);
   const std::vector<int> used = comb_planes(config);
   std::array<int, kPlanes> exponent {};
   for (int p : used) exponent[p] = plane[p].exponent;
@@ -562,6 +708,52 @@ bool Model::run_bin(const Descriptor& desc, int bin, bool safe,
     hypotheses += phase.hypotheses;
     accesses += phase.accesses;
   }
+  return overflow;
+}
+
+// =============================================================================
+// One full-code-space bin
+// =============================================================================
+
+bool Model::run_full_bin(const Descriptor& desc, int bin, bool safe,
+                         const Spectrum& data_code, const Spectrum& pilot_code,
+                         std::vector<PhaseResult>& results, uint32_t& hypotheses,
+                         uint32_t& accesses) const {
+  const int log2_n = fft_.log2_n();
+  const int n = fft_.size();
+  const int np = n / 2;
+  const int channels = job_channels(desc);
+  const uint32_t fwd_sched = safe ? sched_safe(log2_n) : sched_fwd_nominal(log2_n);
+  const uint32_t inv_sched = safe ? sched_safe(log2_n) : sched_inv_nominal(log2_n);
+
+  // frames in block order, data before pilot
+  const std::vector<Cplx> z = wipe_bin(desc, bin, desc.blocks);
+  FullSpaceSum sum;
+  sum.begin(desc.k, np);
+  bool overflow = false;
+  for (int b = 0; b < desc.blocks; ++b) {
+    const Spectrum signal = forward(z, b * np, fwd_sched);
+    overflow |= signal.overflow;
+    for (int channel = 0; channel < 2; ++channel) {
+      if (!((channels >> channel) & 1)) continue;
+      const bool pilot = channel == 1;
+      const Spectrum lags = inverse(signal, pilot ? pilot_code : data_code, pilot, inv_sched);
+      overflow |= lags.overflow;
+      sum.frame(lags.value, lags.exponent);
+    }
+  }
+
+  // every lag, window index equal to the lag
+  results.clear();
+  for (int position = 0; position < n; ++position) {
+    const int lag = static_cast<int>(bitrev(position, log2_n));
+    if (lag >= np) continue;
+    results.push_back({lag, sum.stat(lag), 0});
+  }
+  const uint32_t per_phase_hypotheses = desc.k == 2 ? desc.blocks / 2 : desc.blocks;
+  const uint32_t per_phase_accesses = desc.blocks * (channels == 3 ? 2 : 1);
+  hypotheses = per_phase_hypotheses * static_cast<uint32_t>(np);
+  accesses = per_phase_accesses * static_cast<uint32_t>(np);
   return overflow;
 }
 
@@ -594,7 +786,8 @@ void Model::insert_peak(const Peak& candidate) {
 
 int Model::run_job(int ctx, int job) {
   const Descriptor desc = descriptor();
-  const bool dual = desc.mode == kModeDual;
+  const bool full = desc.mode == kModeFull;
+  const int channels = job_channels(desc);
   int retries = 0;
 
   results_.assign(desc.bin_count, {});
@@ -618,8 +811,9 @@ int Model::run_job(int ctx, int job) {
 
   // replicas
   Spectrum data_code;
-  if (dual) data_code = replica(desc.data_set);
-  const Spectrum pilot_code = replica(desc.pilot_set);
+  Spectrum pilot_code;
+  if (channels & 1) data_code = replica(desc.data_set);
+  if (channels & 2) pilot_code = replica(desc.pilot_set);
 
   // bins in index order
   uint32_t hypotheses = 0;
@@ -629,11 +823,18 @@ int Model::run_job(int ctx, int job) {
     std::vector<PhaseResult> results;
     uint32_t bin_hypotheses = 0;
     uint32_t bin_accesses = 0;
-    if (run_bin(desc, bin, false, data_code, pilot_code, results, bin_hypotheses,
-                bin_accesses)) {
+    auto run = [&](bool safe) {
+      if (full) {
+        return run_full_bin(desc, bin, safe, data_code, pilot_code, results, bin_hypotheses,
+                            bin_accesses);
+      }
+      return run_bin(desc, bin, safe, data_code, pilot_code, results, bin_hypotheses,
+                     bin_accesses);
+    };
+    if (run(false)) {
       ++retries;
       retried_[bin] = 1;
-      run_bin(desc, bin, true, data_code, pilot_code, results, bin_hypotheses, bin_accesses);
+      run(true);
     }
 
     hypotheses += bin_hypotheses;
@@ -753,5 +954,36 @@ void Model::comb_operand(int plane, int exponent, int re, int im) {
 }
 
 void Model::comb_eval() { comb_result_ = comb_phase(comb_config_, comb_operand_, comb_exponent_); }
+
+// =============================================================================
+// Full-code-space sum
+// =============================================================================
+
+void Model::full_begin(int k, int lags) {
+  lags = std::clamp(lags, 1, fft_.size() / 2);
+  full_sum_.begin(std::clamp(k, 1, 2), lags);
+  full_frame_.assign(lags, Cplx {});
+}
+
+void Model::full_lag(int n, int re, int im) {
+  if (n < 0 || n >= static_cast<int>(full_frame_.size())) return;
+  full_frame_[n].re = re;
+  full_frame_[n].im = im;
+}
+
+void Model::full_frame(int exponent) {
+  full_sum_.frame(full_frame_, exponent);
+  std::fill(full_frame_.begin(), full_frame_.end(), Cplx {});
+}
+
+uint32_t Model::full_stat(int n) const {
+  if (n < 0 || n >= static_cast<int>(full_frame_.size())) return 0;
+  return full_sum_.stat(n);
+}
+
+uint64_t Model::full_mantissa(int n) const {
+  if (n < 0 || n >= static_cast<int>(full_frame_.size())) return 0;
+  return full_sum_.mantissa(n);
+}
 
 }  // namespace sbk

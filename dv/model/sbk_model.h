@@ -28,7 +28,18 @@ constexpr int kDescWords       = 16;
 constexpr int kSnapshotSamples = 1 << 20;
 constexpr int kReplicaAmpl     = 65536;
 
-enum Mode { kModeDual = 0, kModePilot = 1 };
+enum Mode {
+  kModeDual       = 0,
+  kModePilot      = 1,
+  kModeData       = 2,
+  kModeExhaustive = 3,
+  kModeFull       = 4
+};
+
+constexpr int     kFullMantissaBits = 36;
+constexpr int     kFullGainK1       = 5;
+constexpr int     kFullGainK2       = 7;
+constexpr int     kShiftCap         = 19;
 
 struct Cplx {
   int64_t re = 0;
@@ -97,6 +108,37 @@ CombResult comb_phase(const CombConfig& config,
 std::vector<int> comb_planes(const CombConfig& config);
 
 // =============================================================================
+// Full-code-space running sum
+// =============================================================================
+
+// One bin's non-coherent sum over every lag, a 36-bit mantissa per lag and
+// one running exponent. With K = 2 the first frame of a block pair is held
+// until the second arrives.
+class FullSpaceSum {
+ public:
+  void begin(int k, int lags);
+  void frame(const std::vector<Cplx>& lag, int exponent);
+
+  uint32_t stat(int n) const;
+  uint64_t mantissa(int n) const { return mantissa_[n]; }
+  int      exponent() const { return exponent_; }
+  int      terms() const { return terms_; }
+  bool     wide() const { return wide_; }
+
+ private:
+  void add(const std::vector<uint64_t>& term, int term_exponent, int gain);
+
+  int                   k_        = 1;
+  int                   exponent_ = 0;
+  int                   terms_    = 0;
+  bool                  wide_     = false;   // a mantissa reached 2^36
+  bool                  holding_  = false;
+  int                   held_exponent_ = 0;
+  std::vector<Cplx>     held_;
+  std::vector<uint64_t> mantissa_;
+};
+
+// =============================================================================
 // Job model
 // =============================================================================
 
@@ -119,6 +161,8 @@ struct Descriptor {
   int      k          = 1;
   int      log2_w     = 6;
   int      bin_count  = 1;
+  int      blocks     = 1;
+  bool     both       = false;
   int      data_set   = 0;
   int      pilot_set  = 0;
   int      noise_set  = 0;
@@ -172,6 +216,14 @@ class Model {
   uint32_t comb_hypotheses() const { return comb_result_.hypotheses; }
   uint32_t comb_accesses() const { return comb_result_.accesses; }
 
+  // full-code-space sum
+  void     full_begin(int k, int lags);
+  void     full_lag(int n, int re, int im);
+  void     full_frame(int exponent);
+  uint32_t full_stat(int n) const;
+  uint64_t full_mantissa(int n) const;
+  int      full_exponent() const { return full_sum_.exponent(); }
+
   // job pieces, public for the command-line driver
   Descriptor descriptor() const;
   int        log2_n() const { return fft_.log2_n(); }
@@ -193,6 +245,11 @@ class Model {
                const Spectrum& data_code, const Spectrum& pilot_code,
                std::vector<PhaseResult>& results, uint32_t& hypotheses,
                uint32_t& accesses) const;
+  bool run_full_bin(const Descriptor& desc, int bin, bool safe,
+                    const Spectrum& data_code, const Spectrum& pilot_code,
+                    std::vector<PhaseResult>& results, uint32_t& hypotheses,
+                    uint32_t& accesses) const;
+  CombConfig comb_config(const Descriptor& desc) const;
   void insert_peak(const Peak& candidate);
 
   Fft fft_;
@@ -214,7 +271,13 @@ class Model {
   std::array<Cplx, kPlanes> comb_operand_ {};
   std::array<int, kPlanes>  comb_exponent_ {};
   CombResult                comb_result_;
+
+  FullSpaceSum              full_sum_;
+  std::vector<Cplx>         full_frame_;
 };
+
+// Channels of a job: bit 0 the data channel, bit 1 the pilot channel
+int job_channels(const Descriptor& desc);
 
 }  // namespace sbk
 

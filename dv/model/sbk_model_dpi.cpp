@@ -33,6 +33,14 @@
 //   int unsigned sbk_model_comb_hypotheses()
 //   int unsigned sbk_model_comb_accesses()
 //
+//   void         sbk_model_full_begin(int k, int lags)       one bin, K of 1 or 2
+//   void         sbk_model_full_lag(int n, int re, int im)   lag n of the next frame
+//   void         sbk_model_full_frame(int exponent)          adds the frame, clears lags
+//   int unsigned sbk_model_full_stat(int n)
+//   int          sbk_model_full_exponent()                   running exponent X
+//   int unsigned sbk_model_full_mantissa_hi(int n)           M[n] bits 35:32
+//   int unsigned sbk_model_full_mantissa_lo(int n)           M[n] bits 31:0
+//
 // Code words follow the CODE_DATA layout, descriptor and record words the
 // layouts of the interface specification. sbk_model_init must be called
 // first, with log2_n of 15 (full size) or 12 (layout size).
@@ -117,5 +125,27 @@ unsigned int sbk_model_comb_combination() { return model().comb_combination(); }
 unsigned int sbk_model_comb_hypotheses() { return model().comb_hypotheses(); }
 
 unsigned int sbk_model_comb_accesses() { return model().comb_accesses(); }
+
+// =============================================================================
+// Full-code-space sum
+// =============================================================================
+
+void sbk_model_full_begin(int k, int lags) { model().full_begin(k, lags); }
+
+void sbk_model_full_lag(int n, int re, int im) { model().full_lag(n, re, im); }
+
+void sbk_model_full_frame(int exponent) { model().full_frame(exponent); }
+
+unsigned int sbk_model_full_stat(int n) { return model().full_stat(n); }
+
+int sbk_model_full_exponent() { return model().full_exponent(); }
+
+unsigned int sbk_model_full_mantissa_hi(int n) {
+  return static_cast<unsigned int>(model().full_mantissa(n) >> 32);
+}
+
+unsigned int sbk_model_full_mantissa_lo(int n) {
+  return static_cast<unsigned int>(model().full_mantissa(n) & 0xFFFFFFFFu);
+}
 
 }  // extern "C"
