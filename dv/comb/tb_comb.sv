@@ -56,7 +56,7 @@ module tb_comb;
   int stall_percent = 25;
   int gap_percent   = 10;
   int rate_run      = 0;
-  string case_group = "all";   // all, l5 or directed
+  string case_group = "all";   // all, l5, directed or modes
   int reset_item    = -1;
   int errors        = 0;
   longint cycle     = 0;
@@ -131,8 +131,28 @@ module tb_comb;
     mode_minority : cross planted_mode, minority;
   endgroup
 
+  covergroup mode_cover with function sample(int mode, int k, bit channel, int nd);
+    single_mode : coverpoint mode {
+      bins data       = {MODE_DATA};
+      bins exhaustive = {MODE_EXHAUSTIVE};
+    }
+    blocks      : coverpoint k {
+      bins one    = {1};
+      bins four   = {4};
+      bins ten    = {10};
+      bins twenty = {20};
+    }
+    data_length : coverpoint nd iff (mode == MODE_DATA) {
+      bins e5b = {4};
+      bins l5  = {10};
+      bins e5a = {20};
+    }
+    pilot_channel : coverpoint channel iff (mode == MODE_EXHAUSTIVE);
+  endgroup
+
   bin_cover     bins_seen = new();
   planted_cover planted_seen = new();
+  mode_cover    modes_seen = new();
 
   // ===========================================================================
   // One bin or noise pass
@@ -144,6 +164,7 @@ module tb_comb;
     sbk_tag_t  tag;
     bit        new_job;
     sbk_mode_e mode;
+    bit        channel;         // exhaustive mode, 1 = pilot
     int        k;
     int        log2_w;
     int        w0;
@@ -155,6 +176,7 @@ module tb_comb;
     int        op_re[PLANES][];
     int        op_im[PLANES][];
     bit        overflow;
+    int        formula_checked;
     int        kill_at = -1;    // final-plane write that the kill pulse precedes
     int        reset_at = -1;   // final-plane write that a reset precedes
     int        plane_order[$];
@@ -210,7 +232,7 @@ module tb_comb;
       sbk_bin_hdr_t hdr = '0;
       hdr.tag = tag;
       hdr.mode = mode;
-      hdr.channel = (mode == MODE_PILOT);
+      hdr.channel = (mode == MODE_PILOT) || (mode == MODE_EXHAUSTIVE && channel);
       hdr.k = K_W'(k);
       hdr.log2_w = 4'(log2_w);
       hdr.w0 = PHASE_W'(w0);
@@ -302,20 +324,31 @@ module tb_comb;
       return 1'b1;
     endfunction
 
-    // operands that add up coherently under hypothesis (q, a, b)
+    // operands that add up coherently under hypothesis (q, a, b). In data
+    // mode q is the data alignment and b the sign after the boundary, and in
+    // exhaustive mode q is the sign pattern h.
     function void plant(int index, int q, int sign_a, int sign_b, int amp_re, int amp_im);
       int top = top_exponent();
       int d = q % nd;
-      bit crosses = (mode == MODE_DUAL) && (d + k - 1 >= nd);
+      bit crosses = (mode == MODE_DUAL || mode == MODE_DATA) && (d + k - 1 >= nd);
       int pilot_base = (mode == MODE_DUAL) ? 10 : 0;
       longint sum_re;
       longint sum_im;
       int blocks;
+      bit alone;
+      logic [31:0] combination;
 
       if (!crosses) sign_b = sign_a;
+      if (mode == MODE_DATA) sign_a = 1;
       for (int b = 0; b < k; b++) begin
-        int shift = top - exponent[pilot_base + b];
-        int chip = pilot_chip[(q + b) % np];
+        int shift;
+        int chip;
+        case (mode)
+          MODE_EXHAUSTIVE: chip = (b > 0 && q[b-1]) ? -1 : 1;
+          MODE_DATA:       chip = (d + b < nd) ? data_chip[d + b] : data_chip[d + b - nd] * sign_b;
+          default:         chip = pilot_chip[(q + b) % np];
+        endcase
+        shift = top - exponent[pilot_base + b];
         op_re[pilot_base + b][index] = (chip * amp_re) <<< shift;
         op_im[pilot_base + b][index] = (chip * amp_im) <<< shift;
         if (mode == MODE_DUAL) begin
@@ -326,16 +359,83 @@ module tb_comb;
         end
       end
 
+      case (mode)
+        MODE_EXHAUSTIVE: begin
+          combination = 32'(q);
+          alone = 1'b1;
+        end
+        MODE_DATA: begin
+          combination = 32'(d) | ((sign_b < 0) ? 32'h2_0000 : 0);
+          alone = data_unique(d, sign_b);
+        end
+        default: begin
+          combination = 32'(q) | ((mode == MODE_DUAL && sign_a < 0) ? 32'h1_0000 : 0) |
+                        ((mode == MODE_DUAL && sign_b < 0) ? 32'h2_0000 : 0);
+          alone = window_unique(q);
+        end
+      endcase
+
       blocks = (mode == MODE_DUAL) ? 2 * k : k;
       sum_re = longint'(blocks) * amp_re;
       sum_im = longint'(blocks) * amp_im;
       planted_index.push_back(index);
       planted_stat.push_back(to_float(longint'(sum_re * sum_re + sum_im * sum_im), 2 * top));
-      planted_comb.push_back(32'(q) | ((mode == MODE_DUAL && sign_a < 0) ? 32'h1_0000 : 0) |
-                             ((mode == MODE_DUAL && sign_b < 0) ? 32'h2_0000 : 0));
-      planted_unique.push_back(window_unique(q));
-      if (2 * window_minus(q) > k) planted_minority_plus++;
-      planted_seen.sample(int'(mode), 2 * window_minus(q) > k, crosses);
+      planted_comb.push_back(combination);
+      planted_unique.push_back(alone);
+      if (mode == MODE_DUAL || mode == MODE_PILOT) begin
+        if (2 * window_minus(q) > k) planted_minority_plus++;
+        planted_seen.sample(int'(mode), 2 * window_minus(q) > k, crosses);
+      end
+    endfunction
+
+    // data chips of alignment d with sign b after the boundary, over K blocks
+    function int data_pattern(int d, int sign_b, int b);
+      return (d + b < nd) ? data_chip[d + b] : data_chip[d + b - nd] * sign_b;
+    endfunction
+
+    // no other data hypothesis carries the same chips, with either sign
+    function bit data_unique(int d, int sign_b);
+      for (int other = 0; other < nd; other++) begin
+        for (int sign = 1; sign >= -1; sign -= 2) begin
+          bit same = 1'b1;
+          bit opposite = 1'b1;
+          if (sign < 0 && other + k - 1 < nd) continue;
+          if (other == d && sign == sign_b) continue;
+          for (int b = 0; b < k; b++) begin
+            if (data_pattern(other, sign, b) != data_pattern(d, sign_b, b)) same = 1'b0;
+            if (data_pattern(other, sign, b) == data_pattern(d, sign_b, b)) opposite = 1'b0;
+          end
+          if (same || opposite) return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // hypotheses and accesses per phase from the documents' formulas
+    function void formula_counts(output longint hypotheses, output longint accesses);
+      int minority = 0;
+      for (int q = 0; q < np; q++) begin
+        int minus = window_minus(q);
+        minority += (minus < k - minus) ? minus : k - minus;
+      end
+      case (mode)
+        MODE_DUAL: begin
+          hypotheses = 2 * (np / nd) * (nd + k - 1);
+          accesses = k + minority + nd * k;
+        end
+        MODE_PILOT: begin
+          hypotheses = np;
+          accesses = k + minority;
+        end
+        MODE_DATA: begin
+          hypotheses = nd + k - 1;
+          accesses = nd * k;
+        end
+        default: begin
+          hypotheses = longint'(1) << (k - 1);
+          accesses = k;
+        end
+      endcase
     endfunction
 
     // model prediction of every phase, in FFT output order
@@ -376,6 +476,16 @@ module tb_comb;
         expect_comb.push_back(sbk_model_comb_combination());
         expect_hypotheses += sbk_model_comb_hypotheses();
         expect_accesses += sbk_model_comb_accesses();
+      end
+      begin
+        longint hypotheses;
+        longint accesses;
+        formula_counts(hypotheses, accesses);
+        if (expect_hypotheses != hypotheses * window() || expect_accesses != accesses * window()) begin
+          fail($sformatf("%s: model counts %0d hypotheses and %0d accesses, formulas give %0d and %0d per phase",
+                         name, expect_hypotheses, expect_accesses, hypotheses, accesses));
+        end
+        formula_checked++;
       end
     endfunction
   endclass
@@ -548,8 +658,12 @@ module tb_comb;
         foreach (item.plane_order[i]) begin
           if (item.exponent[item.plane_order[i]] < lowest) lowest = item.exponent[item.plane_order[i]];
         end
-        bins_seen.sample(int'(item.mode), item.k, item.log2_w, item.top_exponent() - lowest,
-                         item.w0 + item.window() > NP);
+        if (item.mode == MODE_DATA || item.mode == MODE_EXHAUSTIVE) begin
+          modes_seen.sample(int'(item.mode), item.k, item.channel, item.nd);
+        end else begin
+          bins_seen.sample(int'(item.mode), item.k, item.log2_w, item.top_exponent() - lowest,
+                           item.w0 + item.window() > NP);
+        end
       end
       void'(pending.pop_front());
       phase_count = 0;
@@ -1040,6 +1154,96 @@ module tb_comb;
     end
   endfunction
 
+  // one bin of a single-channel mode
+  function automatic comb_bin single_bin(string name, int ctx, int job, int bin, sbk_mode_e mode,
+                                         int k, int log2_w, int w0);
+    comb_bin item = new_item(name, ctx, job, bin, 1'b0);
+    item.mode = mode;
+    item.k = k;
+    item.log2_w = log2_w;
+    item.w0 = w0;
+    item.allocate();
+    return item;
+  endfunction
+
+  // every data hypothesis once, then random ones
+  function automatic void plant_data(comb_bin item, int bits);
+    int j = 0;
+    for (int d = 0; d < item.nd; d++) begin
+      for (int sign = 1; sign >= -1; sign -= 2) begin
+        if (sign < 0 && d + item.k - 1 < item.nd) continue;
+        item.plant(j, d, 1, sign, int'($urandom_range(1, 1 << bits)),
+                   int'($urandom_range(0, 2 << bits)) - (1 << bits));
+        j++;
+      end
+    end
+  endfunction
+
+  // sign patterns 0, all ones and random ones, each at its own window index
+  function automatic void plant_patterns(comb_bin item, int plants, int bits);
+    int last = (1 << (item.k - 1)) - 1;
+    for (int i = 0; i < plants; i++) begin
+      int h = (i == 0) ? 0 : (i == 1) ? last : $urandom_range(0, last);
+      item.plant(i, h, 1, 1, int'($urandom_range(0, 2 << bits)) - (1 << bits),
+                 int'($urandom_range(1, 1 << bits)));
+    end
+  endfunction
+
+  // data and exhaustive modes at their smallest and largest K, and the pilot
+  // mode at K = 20 on a 100-chip code
+  function automatic void build_mode_cases();
+    comb_bin item;
+    int job = 0;
+    int data_lengths[3] = '{4, 10, 20};
+    int w0;
+    int log2_w;
+
+    for (int k = 1; k <= 10; k += 9) begin
+      for (int channel = 0; channel < 2; channel++) begin
+        log2_w = pick_log2_w(LOG2_W_MIN);
+        w0 = $urandom_range(0, NP - 1);
+        for (int b = 0; b < 2; b++) begin
+          item = single_bin($sformatf("exhaustive K=%0d %s", k, channel ? "pilot" : "data"), job % CTX,
+                            job, b, MODE_EXHAUSTIVE, k, log2_w, w0);
+          item.channel = 1'(channel);
+          item.set_codes("0", "0");
+          item.new_job = (b == 0);
+          set_exponents(item, 30 + 6 * b, 3);
+          item.fill_random(b == 0 ? 17 : 12);
+          plant_patterns(item, 16, 10);
+        end
+        job++;
+      end
+    end
+
+    foreach (data_lengths[i]) begin
+      int nd = data_lengths[i];
+      string code = random_code_text(nd);
+      for (int k = 1; k <= nd; k += nd - 1) begin
+        log2_w = pick_log2_w(LOG2_W_MIN);
+        w0 = $urandom_range(0, NP - 1);
+        for (int b = 0; b < 2; b++) begin
+          item = single_bin($sformatf("data N_d=%0d K=%0d", nd, k), job % CTX, job, b, MODE_DATA,
+                            k, log2_w, w0);
+          item.set_codes(code, "0");
+          item.new_job = (b == 0);
+          set_exponents(item, 34 - 5 * b, 3);
+          item.fill_random(b == 0 ? 12 : 18);
+          plant_data(item, 10);
+        end
+        job++;
+      end
+    end
+
+    item = single_bin("pilot 100-chip K=20", job % CTX, job, 0, MODE_PILOT, 20, LOG2_W_MIN + 1,
+                      $urandom_range(0, NP - 1));
+    item.set_codes("0", random_code_text(100));
+    item.new_job = 1'b1;
+    set_exponents(item, 27, 2);
+    item.fill_random(10);
+    plant_every_alignment(item, 11);
+  endfunction
+
   // dual L5 at K = 10 over the largest window, for the phase rate
   function automatic void build_rate_cases();
     comb_bin item;
@@ -1060,6 +1264,7 @@ module tb_comb;
 
   initial begin
     int planted_plus;
+    int counted;
     void'($value$plusargs("stall=%d", stall_percent));
     void'($value$plusargs("gap=%d", gap_percent));
     void'($value$plusargs("rate=%d", rate_run));
@@ -1073,6 +1278,7 @@ module tb_comb;
     driver.full_speed = (rate_run != 0);
     if (rate_run != 0) build_rate_cases();
     else if (case_group == "directed") directed_cases(0);
+    else if (case_group == "modes") build_mode_cases();
     else build_cases();
     if (reset_item >= 0 && reset_item + 1 < items.size()) begin
       items[reset_item].reset_at = items[reset_item].window() / 2;
@@ -1115,6 +1321,9 @@ module tb_comb;
     end
     if (rate_run == 0 && case_group != "directed" && planted_plus == 0) fail("no planted window had a +1 minority");
     if (reset_item >= 0 && board.lost == 0) fail("the reset in traffic found no open bin");
+    counted = 0;
+    foreach (items[i]) counted += items[i].formula_checked;
+    if (counted == 0) fail("no bin had its counts checked against the formulas");
     if (board.noise_ends > 0) $display("tb_comb: %0d noise passes ended with a bin end", board.noise_ends);
     if (board.killed_tags.size() > 0) begin
       $display("tb_comb: %0d results of killed bins were dropped by the testbench", board.killed_results);

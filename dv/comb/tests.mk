@@ -30,3 +30,16 @@ $(eval $(call sim_test,comb_all_full_s19,dv/comb/tb_comb.f,tb_comb,19,sbk_comb,$
 $(eval $(call sim_test,comb_all_layout_s10,dv/comb/tb_comb.f,tb_comb,10,sbk_comb,$(COMB_MODEL),SBK_LAYOUT_SIZE,))
 $(eval $(call sim_test,comb_all_layout_s17,dv/comb/tb_comb.f,tb_comb,17,sbk_comb,$(COMB_MODEL),SBK_LAYOUT_SIZE,))
 
+
+# =============================================================================
+# Data and exhaustive modes at their smallest and largest K, pilot K = 20 on a
+# 100-chip code
+# =============================================================================
+
+$(eval $(call sim_test,comb_modes_layout_s41,dv/comb/tb_comb.f,tb_comb,41,sbk_comb,$(COMB_MODEL),SBK_LAYOUT_SIZE,+cases=modes))
+$(eval $(call sim_test,comb_modes_layout_s42,dv/comb/tb_comb.f,tb_comb,42,sbk_comb,$(COMB_MODEL),SBK_LAYOUT_SIZE,+cases=modes +stall=60 +gap=30))
+$(eval $(call sim_test,comb_modes_full_s43,dv/comb/tb_comb.f,tb_comb,43,sbk_comb,$(COMB_MODEL),,+cases=modes))
+
+# The combiner has no data or exhaustive mode yet, so exhaustive K = 10 is the
+# first bin that differs from the model.
+KNOWN_FAILING += comb_modes_layout_s41 comb_modes_layout_s42 comb_modes_full_s43
