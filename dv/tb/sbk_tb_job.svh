@@ -17,6 +17,9 @@ class sbk_job_cfg;
   rand bit [15:0] threshold;
   rand bit [31:0] reserved_word;
 
+  bit [4:0]       blocks;         // full code space
+  bit             both;           // full code space, both channels
+
   bit [3:0]       data_set;
   bit [3:0]       pilot_set;
   bit [3:0]       noise_set;
@@ -46,6 +49,8 @@ class sbk_job_cfg;
     source    = SOURCE_SLOT0;
     base      = '0;
     length    = '0;
+    blocks    = '0;
+    both      = 1'b0;
   endfunction
 
   function sbk_job_cfg copy();
@@ -56,7 +61,9 @@ class sbk_job_cfg;
     other.k             = k;
     other.log2_w        = log2_w;
     other.w0            = w0;
-    other.bin_count          = bin_count;
+    other.bin_count     = bin_count;
+    other.blocks        = blocks;
+    other.both          = both;
     other.start         = start;
     other.threshold     = threshold;
     other.reserved_word = reserved_word;
@@ -115,10 +122,15 @@ class sbk_job_cfg;
     return (last > r0) ? last : r0;
   endfunction
 
+  // Blocks of a bin, B in the full-code-space mode
+  function int block_count();
+    return (mode == MODE_FULL) ? int'(blocks) : int'(k);
+  endfunction
+
   // Smallest snapshot length that passes the submission check
   function int snapshot_needed();
     longint span;
-    span = ((longint'(k + 1) * NP - 1) * longint'(rate_max())) >>> 30;
+    span = ((longint'(block_count() + 1) * NP - 1) * longint'(rate_max())) >>> 30;
     return int'(start) + int'(span) + 3;
   endfunction
 
@@ -136,6 +148,8 @@ class sbk_job_cfg;
             value[8:4]   = k;
             value[12:9]  = log2_w;
             value[23:16] = bin_count;
+            value[28:24] = blocks;
+            value[29]    = both;
           end
       1:  begin
             value[3:0]   = data_set;
@@ -159,10 +173,10 @@ class sbk_job_cfg;
   endfunction
 
   function string describe();
-    return $sformatf({"mode %0d K %0d log2W %0d w0 %0d bins %0d sets %0d/%0d/%0d ",
+    return $sformatf({"mode %0d ch %0d K %0d B %0d both %0d log2W %0d w0 %0d bins %0d sets %0d/%0d/%0d ",
                       "src %0d start %0d len %0d T 0x%04h f0 0x%08h df 0x%08h r0 0x%08h ",
                       "dr 0x%08h base 0x%010h"},
-                     mode, k, log2_w, w0, bin_count, data_set, pilot_set, noise_set, source,
+                     mode, channel, k, blocks, both, log2_w, w0, bin_count, data_set, pilot_set, noise_set, source,
                      start, length, threshold, f0, df, r0, dr, base);
   endfunction
 endclass

@@ -73,6 +73,13 @@ class sbk_test_runner;
       "exponent_change": test_exponent_change();
       "reset_outstanding": test_reset_outstanding();
       "short_k":         test_short_k();
+      "l5_pilot_k20":    test_l5_pilot_k20();
+      "e5a_pilot_k20":   test_e5a_pilot_k20();
+      "e5a_data":        test_data_mode("e5a_data", SET_E5A_DATA, e5a_data, 20);
+      "e5b_data":        test_data_mode("e5b_data", SET_E5B_DATA, e5b_data, 4);
+      "exhaustive":      test_exhaustive();
+      "full_space_short": test_full_space_short();
+      "cold_start":      test_cold_start();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1275,4 +1282,5 @@ class sbk_test_runner;
     checks++;
     env.wait_records(1);
   endtask
+  `include "sbk_tb_tests_modes.svh"
 endclass

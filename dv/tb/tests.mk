@@ -6,8 +6,8 @@ TOP_TB_AX_F   := dv/tb/tb_ax.f
 TOP_TB_RX_F   := dv/tb/tb_rx.f
 TOP_TB_MODEL  := dv/model/sbk_model.cpp dv/model/sbk_model_dpi.cpp
 
-# $(call top_test,NAME,BUILD,TEST,SEED,DEFINES)
-top_test = $(call sim_test,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),sbk_top_$(2),$(TOP_TB_MODEL),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4))
+# $(call top_test,NAME,BUILD,TEST,SEED,DEFINES,PLUSARGS)
+top_test = $(call sim_test,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),sbk_top_$(2),$(TOP_TB_MODEL),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4) $(6))
 
 # =============================================================================
 # Per-landing tests at the layout size
@@ -42,6 +42,18 @@ $(eval $(call top_test,rewrite_while_queued_s101,rx,rewrite_while_queued,101,SBK
 # record matches the model.
 KNOWN_FAILING += top_ax_e5a_pilot
 
+# =============================================================================
+# Single-channel, exhaustive and full-code-space jobs at the layout size
+# =============================================================================
+
+$(eval $(call top_test,l5_pilot_k20,ax,l5_pilot_k20,41,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,e5a_pilot_k20,ax,e5a_pilot_k20,42,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,e5a_data,ax,e5a_data,43,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,e5b_data,ax,e5b_data,44,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,exhaustive,ax,exhaustive,45,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,full_space_short,ax,full_space_short,46,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,cold_start_short,ax,cold_start,47,SBK_LAYOUT_SIZE,+SBK_TRIALS=4 +SBK_ENGINE_TRIALS=1 +SBK_BINS=5))
+
 
 # =============================================================================
 # Acceptance tests at full size, with SBK_ACCEPTANCE=1
@@ -56,4 +68,6 @@ $(eval $(call top_test,bin_interval,ax,bin_interval,32,))
 $(eval $(call top_test,sec_boundary_full,ax,sec_boundary,33,))
 $(eval $(call top_test,code_slip_full,ax,code_slip,34,))
 $(eval $(call top_test,dual_short_full,rx,dual_short,35,))
+$(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=1 +SBK_ENGINE_TRIALS=1))
+$(eval $(call top_test,cold_start_model,ax,cold_start,52,,+SBK_TRIALS=100 +SBK_ENGINE_TRIALS=0))
 endif
