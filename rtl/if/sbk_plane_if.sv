@@ -23,7 +23,6 @@ interface sbk_plane_if;
   // frame of the writes, shared by both ports
   logic [EXP_W-1:0]                        wr_exponent;  // inverse output exponent
   logic [K_W-1:0]                          wr_block;
-  logic                                    wr_pilot;     // pilot channel
   logic                                    wr_first;     // first beat of the frame
 
   // bin end, after the last write of the bin
@@ -49,7 +48,6 @@ interface sbk_plane_if;
     output wr_final,
     output wr_exponent,
     output wr_block,
-    output wr_pilot,
     output wr_first,
     output end_valid,
     output end_tag,
@@ -72,7 +70,6 @@ interface sbk_plane_if;
     input  wr_final,
     input  wr_exponent,
     input  wr_block,
-    input  wr_pilot,
     input  wr_first,
     input  end_valid,
     input  end_tag,
@@ -95,7 +92,6 @@ interface sbk_plane_if;
     input wr_final,
     input wr_exponent,
     input wr_block,
-    input wr_pilot,
     input wr_first,
     input end_valid,
     input end_ready,
