@@ -80,6 +80,8 @@ class sbk_test_runner;
       "exhaustive":      test_exhaustive();
       "full_space_short": test_full_space_short();
       "cold_start":      test_cold_start();
+      "full_space_long": test_full_space_long();
+      "full_space_joined": test_full_space_joined();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1283,4 +1285,5 @@ class sbk_test_runner;
     env.wait_records(1);
   endtask
   `include "sbk_tb_tests_modes.svh"
+  `include "sbk_tb_tests_full.svh"
 endclass
