@@ -533,6 +533,7 @@ added value below ``2^30 + 2``, so 40 terms never overflow 36 bits.
 After the bin's last frame the statistic of lag ``n`` is ``F(M[n], X)``
 (section 9), with combination word 0. Results leave in the order of section
 7 with ``W = N_P``, so phase ``n`` has window index ``n``. Each phase adds
-``B`` hypotheses with ``K = 1`` and ``B / 2`` with ``K = 2``, and one access
-per operand read: ``B``, or ``2B`` with both channels.
+``B`` hypotheses with ``K = 1``, on one channel or both, and ``B / 2`` with
+``K = 2``, and one access per operand read: ``B``, or ``2B`` with both
+channels.
 

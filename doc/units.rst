@@ -54,18 +54,27 @@ the sequencer issues::
 
 where ``Fk`` is the forward frame of block ``k`` and ``Ik`` is the pair of
 inverse frames of block ``k``, data then pilot. A single-channel bin has
-one inverse frame per block. When the next slot command belongs to the same
+one inverse frame per block, on the channel of section 8.1 of the datapath
+specification. When the next slot command belongs to the same
 job, its ``F0`` and ``F1`` take the places of ``FK`` and ``F(K+1)``, that
 is, they are interleaved before ``I(K-1)`` and after it. Two
 signal-spectrum buffers suffice because ``F(k+2)`` overwrites the buffer
 that ``Ik`` has finished reading.
 
+A full-code-space bin has the same order with ``B`` blocks in place of
+``K``. With both channels each ``Ik`` is a data and a pilot inverse frame,
+as in dual mode, and otherwise it is one inverse frame on the channel that
+the descriptor's channel bit names. This gives ``2B`` frames per bin on one
+channel and ``3B`` with both.
+
 The noise pass issues the noise-code frame, ``F0`` of bin 0 and one data
 inverse frame against the noise spectrum. A bin command with ``new_job``
-then issues the replica of each channel in use (data and pilot in dual
-mode, the pilot alone in pilot mode), each after the last inverse frame
-that reads the half of the code-spectrum store that it overwrites. An inverse frame starts only when its spectrum buffer
-is completely written.
+then issues the replica of each channel in use, each after the last
+inverse frame that reads the half of the code-spectrum store that it
+overwrites. Dual mode and the full-code-space mode with both channels
+transform the data and the pilot replica, and every other mode transforms
+the replica of its one channel. An inverse frame starts only when its
+spectrum buffer is completely written.
 
 2.3 FFT
 -------
@@ -148,11 +157,29 @@ output order and read in natural order for the inverse frame.
 
 Inverse outputs pass the window filter and are written to the combiner's
 plane for the block and channel, in FFT output order. Only FFT lanes 0 and
-2 can carry lags below ``N_P``, so there are two write ports. During the
+2 can carry lags below ``N_P``, so there are two write ports. Lane 0 of
+beat ``c`` carries lag ``bitrev(4c)``, which is below ``N_P / 2``, and lane 2
+carries the same lag plus ``N_P / 2``. During the
 noise pass every lag below ``N_P`` is written to plane 0 with its lag as
 index and ``wr_final`` set, and the combiner sums it instead of storing it.
 The noise pass sends a bin header too, with ``tag.noise`` set and the
 inverse frame's exponent as plane 0's exponent.
+
+A full-code-space bin keeps every lag below ``N_P`` (``w0 = 0`` and ``W =
+N_P``), so each beat writes both ports, with the lag as window index.
+``wr_final`` marks the bin's last inverse frame. The writes of every frame
+carry the fields below, which only the full-code-space path of the
+combiner uses.
+
+.. table:: Frame fields of the plane writes
+
+   ============= ====== =====================================================
+   Signal        Width  Meaning
+   ============= ====== =====================================================
+   wr_exponent   7      Output exponent ``e`` of the inverse frame
+   wr_block      5      Block number of the frame
+   wr_first      1      First beat of the frame
+   ============= ====== =====================================================
 
 4.4 Interlock
 -------------
@@ -160,10 +187,21 @@ inverse frame's exponent as plane 0's exponent.
 Every plane exponent of a bin is known once its last inverse frame can
 start, because each follows from recorded maxima and schedules. The
 sequencer sends the bin header with the plane exponents then, before the
-first write to the bin's final plane. The combiner keeps two header sets,
+first write to the bin's final plane. A full-code-space bin sends its
+header when its first inverse frame starts, because the combiner must know
+the mode before block 0 arrives, and each frame's exponent then travels
+with its writes. The combiner keeps two header sets,
 and ``hdr_ready`` falls when both are in use. Within a job, the ``i``-th window write of a
 bin, counted in FFT output order on any plane, waits until the combiner has
 read ``i + 1`` phases of the previous bin, or ``read_all`` is high.
+A full-code-space bin restarts every running sum with block 0, so its
+header is held like the first header of a job until ``read_all`` is high,
+and ``read_all`` stays low from the cycle after the combiner takes the
+header until the bin's results and bin end have left. The next bin's first
+write therefore waits for the whole previous bin. Because results leave at
+one a cycle, the last frame's writes are taken at half the FFT rate, and
+this costs about ``N/4`` cycles per bin, one frame time against ``2B`` or
+``3B`` frames.
 ``read_count`` counts the phases read of the oldest open bin one at a time,
 and returns to 0 in the cycle after that bin closes, when the next open bin
 becomes the oldest. A bin opens when the combiner takes its header, and
@@ -199,6 +237,31 @@ overflow flag, and releases the bin's header set. For the noise pass it
 sums ``|R|^2`` of the written lags and sends one noise result with the mean
 and the overflow flag, and no bin end. Results of a killed bin that left
 before the kill pulse may still reach the peak unit, which drops them.
+
+A full-code-space bin takes the header, every plane write and the bin end
+while it is open, and uses the planes as banks of running sums and of
+pending first blocks of ``K = 2`` pairs. Lag ``n`` lies in the plane below
+at address ``n mod (N_P / 8)``, which is ``W_MAX`` words at both sizes.
+
+.. table:: Full-code-space banks
+
+   ========== ====================== ========================================
+   Planes     Content                Plane of lag ``n``
+   ========== ====================== ========================================
+   0 to 7     Mantissas ``M[n]``     ``floor(8 n / N_P)``
+   8 to 15    Pending block ``2m``   ``8 + floor(8 n / N_P)``
+   16 to 19   Unused
+   ========== ====================== ========================================
+
+Each lag is a read-modify-write with the lazy rescale of section 13.3 of
+the datapath specification. The two lags of a beat lie in planes ``q`` and
+``q + 4``, and ``q`` steps through all four values on consecutive beats.
+The write-back follows the read by 18 cycles, so an unbroken stream never
+reads a plane that is being written, and a read that would meet a
+write-back is held for one cycle. The last frame turns each new sum into
+its statistic and sends the phase results in FFT output order at one a
+cycle, once the windowed modes have no result left to send, and then the
+bin end with the counts of section 13.4.
 
 6. Peak Unit
 ============
