@@ -67,8 +67,10 @@ and the budgets. Its findings and their fixes are listed below.
      - Medium
      - Sums are floats with a running exponent per bin and a specified
        rounding.
-     - Not yet covered. The full-code-space mode is not built in this
-       release.
+     - ``comb_full_space_layout_s41`` and ``comb_full_space_full_s43`` sum
+       20 blocks with a strong block late in the bin against a reference of
+       the running sums, and ``top_ax_full_space_long`` checks 20-block
+       jobs bit for bit against the model.
    * - DR-4
      - The combiner is still reading bin b when the first inverse frame of
        bin b+1 fixes its plane exponent, so the remaining phases of bin b
