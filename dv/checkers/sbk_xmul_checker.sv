@@ -12,6 +12,7 @@ module sbk_xmul_checker
   input logic           slot_valid,
   input logic           slot_ready,
   input sbk_tag_t       slot_tag,
+  input sbk_slot_cmd_t  slot_cmd,
   input logic           block_valid,
   input logic           block_ready,
   input sbk_block_cmd_t block_cmd,
@@ -55,6 +56,8 @@ module sbk_xmul_checker
   // internal state of the output side
   input sbk_tag_t       write_tag,
   input logic           write_frame_final,
+  input logic           write_frame_header,
+  input logic           write_frame_full,
   input logic           write_frame_done,
   input logic           queue_push,
   input logic           queue_full,
@@ -334,13 +337,90 @@ module sbk_xmul_checker
   end
 
   always @(posedge clk) begin
-    if (rst_n && ((wr_valid & wr_final) != '0)) begin
+    if (rst_n && (((wr_valid & wr_final) != '0) || (write_frame_full && (wr_valid != '0)))) begin
       logic found;
       found = 1'b0;
       foreach (headers[h]) if (headers[h] == write_tag) found = 1'b1;
-      if (!found) $error("sbk_xmul: final plane written before its bin header");
+      if (!found) $error("sbk_xmul: plane written before its bin header");
     end
   end
+
+  // A full-code-space bin keeps every lag, so each beat writes both ports.
+  assert_full_every_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_frame_full && (wr_valid != '0) |->
+      (wr_valid == 2'b11) && (wr_index[1] == wr_index[0] + PHASE_W'(NP / 2)))
+  else $error("sbk_xmul: full-code-space beat without both lags");
+
+  assert_full_header_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_frame_full && (wr_valid != '0) && !write_frame_header |-> !hdr_valid || (hdr.tag != write_tag))
+  else $error("sbk_xmul: full-code-space write while its own header waits");
+
+  // ===========================================================================
+  // Channels and replicas of each mode
+  // ===========================================================================
+
+  typedef struct packed {
+    sbk_mode_e      mode;
+    logic           channel;
+    logic           both;
+    logic [K_W-1:0] blocks;
+  } slot_mode_t;
+
+  slot_mode_t slot_modes [sbk_tag_t];
+  logic       next_pilot [sbk_tag_t];
+
+  function automatic logic mode_pilot(slot_mode_t m);
+    case (m.mode)
+      MODE_PILOT: return 1'b1;
+      MODE_DATA:  return 1'b0;
+      default:    return m.channel;
+    endcase
+  endfunction
+
+  function automatic logic two_channels(slot_mode_t m);
+    return (m.mode == MODE_DUAL) || ((m.mode == MODE_FULL) && m.both);
+  endfunction
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_modes.delete();
+      next_pilot.delete();
+    end else begin
+      if (slot_valid && slot_ready && !slot_tag.noise) begin
+        slot_modes[slot_tag] = '{mode: slot_cmd.mode, channel: slot_cmd.channel,
+                                 both: slot_cmd.both,
+                                 blocks: (slot_cmd.mode == MODE_FULL) ? slot_cmd.blocks : slot_cmd.k};
+        next_pilot[slot_tag] = 1'b0;
+      end
+      if (in_fire && fft_in_first && !fft_in_hdr.killed && fft_in_hdr.kind[2]
+          && !fft_in_hdr.tag.noise && slot_modes.exists(fft_in_hdr.tag)) begin
+        slot_mode_t m;
+        logic       pilot;
+        m     = slot_modes[fft_in_hdr.tag];
+        pilot = fft_in_hdr.kind == FRAME_INV_P;
+        if (fft_in_hdr.block >= m.blocks) $error("sbk_xmul: inverse frame of block %0d past the bin", fft_in_hdr.block);
+        if (two_channels(m)) begin
+          if (pilot != next_pilot[fft_in_hdr.tag]) $error("sbk_xmul: data and pilot inverse frames out of turn");
+          next_pilot[fft_in_hdr.tag] = !pilot;
+        end else if (pilot != mode_pilot(m)) begin
+          $error("sbk_xmul: inverse frame on the wrong channel for mode %0d", m.mode);
+        end
+      end
+      if (in_fire && fft_in_first && !fft_in_hdr.killed
+          && ((fft_in_hdr.kind == FRAME_REPLICA_D) || (fft_in_hdr.kind == FRAME_REPLICA_P))
+          && slot_modes.exists(fft_in_hdr.tag)) begin
+        slot_mode_t m;
+        m = slot_modes[fft_in_hdr.tag];
+        if (!two_channels(m) && ((fft_in_hdr.kind == FRAME_REPLICA_P) != mode_pilot(m))) begin
+          $error("sbk_xmul: replica of a channel that mode %0d does not use", m.mode);
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
 
   assert_final_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -379,6 +459,7 @@ bind sbk_xmul sbk_xmul_checker u_checker (
   .slot_valid        (slots.valid),
   .slot_ready        (slots.ready),
   .slot_tag          (slots.cmd.tag),
+  .slot_cmd          (slots.cmd),
   .block_valid       (blocks.valid),
   .block_ready       (blocks.ready),
   .block_cmd         (blocks.cmd),
@@ -412,6 +493,8 @@ bind sbk_xmul sbk_xmul_checker u_checker (
   .kill_whole_job    (kill.whole_job),
   .write_tag         (u_window.frame.tag),
   .write_frame_final (u_window.frame.final_frame),
+  .write_frame_header(u_window.frame.header_frame),
+  .write_frame_full  (u_window.frame.full),
   .write_frame_done  (u_window.frame_pop),
   .queue_push        (queue_push),
   .queue_full        (queue_full),
