@@ -45,7 +45,7 @@ module sbk_comb
   sbk_comb_lane_t  [ACC_LANES-1:0] bank_lanes;
   sbk_comb_sum_t                   bank_sum;
   sbk_comb_token_t                 bank_token;
-  logic                            bank_dual;
+  sbk_mode_e                       bank_mode;
   logic            [  ROUND_W-1:0] bank_round;
   logic                            bank_phase_first;
   logic                            bank_phase_last;
@@ -173,7 +173,7 @@ module sbk_comb
       .bank_lanes       (bank_lanes),
       .bank_sum         (bank_sum),
       .bank_token       (bank_token),
-      .bank_dual        (bank_dual),
+      .bank_mode        (bank_mode),
       .bank_round       (bank_round),
       .bank_phase_first (bank_phase_first),
       .bank_phase_last  (bank_phase_last),
@@ -190,7 +190,7 @@ module sbk_comb
       .bank_lanes       (bank_lanes),
       .bank_sum         (bank_sum),
       .bank_token       (bank_token),
-      .bank_dual        (bank_dual),
+      .bank_mode        (bank_mode),
       .bank_round       (bank_round),
       .bank_phase_first (bank_phase_first),
       .bank_phase_last  (bank_phase_last),

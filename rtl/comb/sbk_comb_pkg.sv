@@ -16,9 +16,12 @@ package sbk_comb_pkg;
   localparam int SEQ_W          = 3;                    // header sequence
   localparam int HELD_MAX       = 2;                    // header sets
   localparam int ACC_LANES      = 32;                   // stage 1
-  localparam int SQ_LANES       = 8;                    // stage 2
-  localparam int DUAL_PICKS     = 2;                    // alignments a cycle
+  localparam int SQ_LANES       = 64;                   // stage 2
   localparam int PAIRS          = 4;                    // sign pairs
+  localparam int ALIGN_PICKS    = SQ_LANES / PAIRS;     // alignments a cycle
+  localparam int TABLE_BLOCKS   = 5;                    // blocks per table
+  localparam int TABLE_SIZE     = 1 << (TABLE_BLOCKS - 1);
+  localparam int TABLE_GROUPS   = SQ_LANES / TABLE_SIZE;
   localparam int ROUND_W        = 2;
   localparam int PICK_W         = 5;
   localparam int T_W            = 5;                    // block counter
@@ -27,7 +30,7 @@ package sbk_comb_pkg;
   localparam int RESULT_SLOTS   = 4;
   localparam int SQUARE_LATENCY = 6;
   localparam int FLOAT_LATENCY  = 2;
-  localparam int TREE_LEVELS    = 3;
+  localparam int TREE_LEVELS    = $clog2(SQ_LANES);
 
   // ===========================================================================
   // Widths
@@ -67,17 +70,20 @@ package sbk_comb_pkg;
   // Bin context, from the header and its setup pass
   typedef struct packed {
     sbk_tag_t                     tag;
-    logic                         dual;
+    sbk_mode_e                    mode;
     logic [K_W-1:0]               k;
+    logic [K_W-1:0]               steps;       // stage 1 cycles a round
+    logic [PICK_W-1:0]            table_picks; // exhaustive picks a phase
+    logic [TABLE_BLOCKS-2:0]      table_mask;  // exhaustive table symmetry
     logic [3:0]                   log2_w;
     logic [PHASE_W-1:0]           w0;
-    logic [SEC_LEN_W-1:0]         np;
+    logic [SEC_LEN_W-1:0]         np;          // alignments in the lanes
     logic [ROUND_W-1:0]           last_round;
     logic [PLANES-1:0]            plane_mask;
     shift_t [PLANES-1:0]          shift;
     logic signed [EXP_BASE_W-1:0] exp_base;
     code_vec_t                    pilot_code;
-    code_vec_t                    data_code;   // data chips repeated to N_p
+    code_vec_t                    data_code;   // data chips repeated to the lanes
     code_vec_t                    data_start;  // first chip of a data symbol
     code_vec_t                    flip;        // window minority is +1
     logic [COUNT_W-1:0]           hypotheses;  // per bin

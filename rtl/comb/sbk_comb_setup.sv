@@ -27,10 +27,14 @@ module sbk_comb_setup
   localparam int TALLY_W = 6;
   localparam int SUM_W = 16;
   localparam int DIFF_W = EXP_W + 1;
+  localparam int PICK_SHIFT = $clog2(SQ_LANES);
 
   setup_state_e                   state;
   sbk_bin_hdr_t                   hdr_q;
   logic                           dual;
+  logic                           data_only;
+  logic                           table_mode;
+  logic         [  SEC_LEN_W-1:0] lanes;
   logic         [PLANE_IDX_W-1:0] plane;
   logic         [      EXP_W-1:0] exp_max;
   logic         [  SEC_LEN_W-1:0] step;
@@ -53,6 +57,9 @@ module sbk_comb_setup
   logic        [SECONDARY_W-1:0] step_onehot;
   logic        [    SEC_LEN_W:0] cross_end;
   logic                          unused_header;
+  logic        [        K_W-1:0] table_steps;
+  logic        [     PICK_W-1:0] table_picks;
+  logic        [TABLE_BLOCKS-2:0] table_mask;
 
   function automatic code_vec_t place_bit(input code_vec_t vector, input code_vec_t onehot,
                                           input logic value);
@@ -66,7 +73,12 @@ module sbk_comb_setup
   // The codes are rotated from the incoming header, and the channel bit is not used.
   assign unused_header = ^{hdr_q.data_code, hdr_q.channel};
 
-  assign dual = (hdr_q.mode == MODE_DUAL);
+  assign dual       = (hdr_q.mode == MODE_DUAL);
+  assign data_only  = (hdr_q.mode == MODE_DATA);
+  assign table_mode = (hdr_q.mode == MODE_EXHAUSTIVE);
+
+  // data mode puts its data alignments in the lanes
+  assign lanes = data_only ? hdr_q.data_len : hdr_q.pilot_len;
   always_comb begin
     plane_exp = '0;
     for (int p = 0; p < PLANES; p++) begin
@@ -112,13 +124,13 @@ module sbk_comb_setup
           if (plane == PLANE_IDX_W'(PLANES - 1)) state <= SETUP_SHIFT;
         end
         SETUP_SHIFT: begin
-          if (plane == PLANE_IDX_W'(PLANES - 1)) state <= SETUP_LEAD;
+          if (plane == PLANE_IDX_W'(PLANES - 1)) state <= table_mode ? SETUP_TOTAL : SETUP_LEAD;
         end
         SETUP_LEAD: begin
           if (step == SEC_LEN_W'(hdr_q.k) - 1'b1) state <= SETUP_WINDOW;
         end
         SETUP_WINDOW: begin
-          if (step == hdr_q.pilot_len - 1'b1) state <= SETUP_TOTAL;
+          if (step == lanes - 1'b1) state <= SETUP_TOTAL;
         end
         SETUP_TOTAL: begin
           state <= SETUP_IDLE;
@@ -176,7 +188,8 @@ module sbk_comb_setup
 
       // one alignment a cycle
       SETUP_WINDOW: begin
-        bin_setup.flip       <= place_bit(bin_setup.flip, step_onehot, minus_count > plus_count);
+        bin_setup.flip <= place_bit(bin_setup.flip, step_onehot,
+                                    !data_only && (minus_count > plus_count));
         bin_setup.data_code  <= place_bit(bin_setup.data_code, step_onehot, data_rot[0]);
         bin_setup.data_start <= place_bit(bin_setup.data_start, step_onehot, data_pos == '0);
         minority_sum         <= minority_sum + SUM_W'(minority);
@@ -191,13 +204,16 @@ module sbk_comb_setup
 
       // context for the bin
       SETUP_TOTAL: begin
-        bin_setup.tag        <= hdr_q.tag;
-        bin_setup.dual       <= dual;
-        bin_setup.k          <= hdr_q.k;
-        bin_setup.log2_w     <= hdr_q.log2_w;
-        bin_setup.w0         <= hdr_q.w0;
-        bin_setup.np         <= hdr_q.pilot_len;
-        bin_setup.last_round <= ROUND_W'((hdr_q.pilot_len - 1'b1) >> $clog2(ACC_LANES));
+        bin_setup.tag         <= hdr_q.tag;
+        bin_setup.mode        <= hdr_q.mode;
+        bin_setup.k           <= hdr_q.k;
+        bin_setup.steps       <= table_mode ? table_steps : hdr_q.k;
+        bin_setup.table_picks <= table_picks;
+        bin_setup.table_mask  <= table_mask;
+        bin_setup.log2_w      <= hdr_q.log2_w;
+        bin_setup.w0          <= hdr_q.w0;
+        bin_setup.np          <= table_mode ? SEC_LEN_W'(ACC_LANES) : lanes;
+        bin_setup.last_round  <= table_mode ? '0 : ROUND_W'((lanes - 1'b1) >> $clog2(ACC_LANES));
         bin_setup.pilot_code <= hdr_q.pilot_code;
         bin_setup.hypotheses <= COUNT_W'(phase_hypotheses) << hdr_q.log2_w;
         bin_setup.accesses   <= COUNT_W'(phase_accesses) << hdr_q.log2_w;
@@ -226,12 +242,46 @@ module sbk_comb_setup
   // ===========================================================================
 
   always_comb begin
-    if (dual) begin
-      phase_hypotheses = (SUM_W'(hdr_q.pilot_len) << 1) + (cross_count << 1);
-      phase_accesses   = SUM_W'(hdr_q.k) + minority_sum + data_accesses;
+    case (hdr_q.mode)
+      MODE_DUAL: begin
+        phase_hypotheses = (SUM_W'(hdr_q.pilot_len) << 1) + (cross_count << 1);
+        phase_accesses   = SUM_W'(hdr_q.k) + minority_sum + data_accesses;
+      end
+      MODE_DATA: begin
+        phase_hypotheses = SUM_W'(hdr_q.data_len) + cross_count;
+        phase_accesses   = data_accesses;
+      end
+      MODE_EXHAUSTIVE: begin
+        phase_hypotheses = SUM_W'(1) << (hdr_q.k - 1'b1);
+        phase_accesses   = SUM_W'(hdr_q.k);
+      end
+      default: begin
+        phase_hypotheses = SUM_W'(hdr_q.pilot_len);
+        phase_accesses   = SUM_W'(hdr_q.k) + minority_sum;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Exhaustive tables
+  // ===========================================================================
+
+  // Table A holds the signs of R_1 to R_4 and table B those of R_6 to R_9
+  // with R_5 positive. A sign pattern with R_5 negative takes the negated B
+  // entry of the complemented pattern, whose index is the B index XOR
+  // table_mask.
+  always_comb begin
+    if (hdr_q.k > K_W'(TABLE_BLOCKS)) begin
+      table_steps = K_W'(TABLE_BLOCKS);
+      table_mask  = (TABLE_BLOCKS - 1)'((1 << (hdr_q.k - K_W'(TABLE_BLOCKS + 1))) - 1);
     end else begin
-      phase_hypotheses = SUM_W'(hdr_q.pilot_len);
-      phase_accesses   = SUM_W'(hdr_q.k) + minority_sum;
+      table_steps = hdr_q.k;
+      table_mask  = '0;
+    end
+    if (hdr_q.k > K_W'(PICK_SHIFT + 1)) begin
+      table_picks = PICK_W'(1) << (hdr_q.k - K_W'(PICK_SHIFT + 1));
+    end else begin
+      table_picks = PICK_W'(1);
     end
   end
 

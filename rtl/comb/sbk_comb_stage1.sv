@@ -7,8 +7,10 @@ module sbk_comb_stage1
   import sbk_comb_pkg::*;
 #(
   localparam int LANE_IDX_W = $clog2(ACC_LANES),
-  localparam int SQ_IDX_W = $clog2(SQ_LANES),
-  localparam logic [LANE_IDX_W:0] SQ_ROUND_UP = (LANE_IDX_W + 1)'(SQ_LANES - 1)
+  localparam int ALIGN_IDX_W = $clog2(ALIGN_PICKS),
+  localparam int TABLE_IDX_W = TABLE_BLOCKS - 1,
+  localparam int TABLE_BIT_W = $clog2(TABLE_IDX_W),
+  localparam logic [LANE_IDX_W:0] ALIGN_ROUND_UP = (LANE_IDX_W + 1)'(ALIGN_PICKS - 1)
 ) (
   input logic                         clk,
   input logic                         rst_n,
@@ -25,7 +27,7 @@ module sbk_comb_stage1
   output sbk_comb_lane_t  [ACC_LANES-1:0] bank_lanes,
   output sbk_comb_sum_t                   bank_sum,
   output sbk_comb_token_t                 bank_token,
-  output logic                            bank_dual,
+  output sbk_mode_e                       bank_mode,
   output logic            [  ROUND_W-1:0] bank_round,
   output logic                            bank_phase_first,
   output logic                            bank_phase_last,
@@ -38,8 +40,11 @@ module sbk_comb_stage1
   // Issue
   // ===========================================================================
 
-  logic                      op_dual;
+  sbk_mode_e                 op_mode;
+  logic                      op_table;
+  logic                      op_pilot_off;
   logic      [      K_W-1:0] op_k;
+  logic      [      K_W-1:0] op_steps;
   logic      [SEC_LEN_W-1:0] op_np;
   logic      [  ROUND_W-1:0] op_last_round;
   code_vec_t                 op_pilot_code;
@@ -64,6 +69,14 @@ module sbk_comb_stage1
   logic      [      T_W-1:0] pilot_block;
   logic      [   PICK_W-1:0] round_picks;
 
+  // Table entry l % 16 takes R_t, or R_(5+t), negated when bit t - 1 of
+  // the entry index is set. Block 0 of each table is positive.
+  function automatic logic table_sign(input int lane, input logic [T_W-1:0] step);
+    logic [TABLE_IDX_W-1:0] entry;
+    entry = TABLE_IDX_W'(lane % TABLE_SIZE);
+    return (step != '0) && entry[TABLE_BIT_W'(step-1'b1)];
+  endfunction
+
   // Planes past the last read as zero
   function automatic sbk_cplx_t plane_select(input sbk_cplx_t [PLANES-1:0] operands,
                                              input logic [PLANE_IDX_W-1:0] plane);
@@ -75,8 +88,10 @@ module sbk_comb_stage1
     return selected;
   endfunction
 
-  assign op_dual       = bin_setup[op_token.ctx].dual;
+  assign op_mode       = bin_setup[op_token.ctx].mode;
+  assign op_table      = (op_mode == MODE_EXHAUSTIVE);
   assign op_k          = bin_setup[op_token.ctx].k;
+  assign op_steps      = bin_setup[op_token.ctx].steps;
   assign op_np         = bin_setup[op_token.ctx].np;
   assign op_last_round = bin_setup[op_token.ctx].last_round;
   assign op_pilot_code = bin_setup[op_token.ctx].pilot_code;
@@ -84,7 +99,7 @@ module sbk_comb_stage1
   assign op_data_start = bin_setup[op_token.ctx].data_start;
   assign op_flip       = bin_setup[op_token.ctx].flip;
 
-  assign block_last    = (block == op_k - 1'b1);
+  assign block_last    = (block == op_steps - 1'b1);
   assign round_last    = (round == op_last_round);
   assign bank_can_take = !write_now && (!bank_valid || bank_release_soon);
   assign issue         = op_valid && (!block_last || bank_can_take);
@@ -95,12 +110,26 @@ module sbk_comb_stage1
   assign data_now  = (block == '0) ? op_data_code : data_rot;
   assign start_now = (block == '0) ? op_data_start : start_rot;
 
-  assign pilot_block = op_dual ? T_W'(HALF_PLANES) + block : block;
+  // The pilot operand carries R_(5+t) to the B table in exhaustive mode.
+  always_comb begin
+    case (op_mode)
+      MODE_DUAL:       pilot_block = T_W'(HALF_PLANES) + block;
+      MODE_EXHAUSTIVE: pilot_block = T_W'(TABLE_BLOCKS) + block;
+      default:         pilot_block = block;
+    endcase
+  end
+
+  assign op_pilot_off = (op_mode == MODE_DATA) || (op_table && (pilot_block >= T_W'(op_k)));
   assign lanes_left  = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
 
   // lanes and picks of this round
-  assign round_picks = op_dual ? PICK_W'((lanes_used + 1'b1) >> 1)
-                               : PICK_W'((lanes_used + SQ_ROUND_UP) >> SQ_IDX_W);
+  always_comb begin
+    case (op_mode)
+      MODE_DUAL, MODE_DATA: round_picks = PICK_W'((lanes_used + ALIGN_ROUND_UP) >> ALIGN_IDX_W);
+      MODE_EXHAUSTIVE:      round_picks = bin_setup[op_token.ctx].table_picks;
+      default:              round_picks = PICK_W'(1);  // a round fits the squaring lanes
+    endcase
+  end
   assign lanes_used  = (lanes_left > (SEC_LEN_W + 1)'(ACC_LANES)) ? (LANE_IDX_W + 1)'(ACC_LANES)
                                                                   : (LANE_IDX_W + 1)'(lanes_left);
 
@@ -142,7 +171,8 @@ module sbk_comb_stage1
   logic            [ACC_LANES-1:0] mask_start;
   logic            [ACC_LANES-1:0] mask_flip;
   sbk_comb_token_t                 lane_token;
-  logic                            lane_dual;
+  sbk_mode_e                       lane_mode;
+  logic                            lane_table;
   logic            [  ROUND_W-1:0] lane_round;
   logic                            lane_phase_last;
   logic            [   PICK_W-1:0] lane_picks;
@@ -160,15 +190,16 @@ module sbk_comb_stage1
       lane_phase_last  <= round_last;
       lane_round       <= round;
       lane_token       <= op_token;
-      lane_dual        <= op_dual;
-      pilot_op         <= plane_select(op_operands, pilot_block);
+      lane_mode        <= op_mode;
+      lane_table       <= op_table;
+      pilot_op         <= op_pilot_off ? '0 : plane_select(op_operands, pilot_block);
       data_op          <= plane_select(op_operands, block);
       lane_picks       <= round_picks;
       for (int l = 0; l < ACC_LANES; l++) begin
         mask_valid[l]    <= (ACC_LANES * int'(round) + l) < int'(op_np);
         mask_minority[l] <= pilot_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l];
-        mask_negate[l]   <= data_now[ACC_LANES*round+l];
-        mask_start[l]    <= start_now[ACC_LANES*round+l];
+        mask_negate[l]   <= op_table ? table_sign(l, block) : data_now[ACC_LANES*round+l];
+        mask_start[l]    <= !op_table && start_now[ACC_LANES*round+l];
         mask_flip[l]     <= op_flip[ACC_LANES*round+l];
       end
     end
@@ -212,16 +243,20 @@ module sbk_comb_stage1
     sbk_comb_sum_t data_base;
     sbk_comb_sum_t data_sum;
 
+    sbk_comb_sum_t operand;
+
+    // B table entries in the upper half take the pilot operand
+    assign operand     = (lane_table && (l >= TABLE_SIZE)) ? pilot_wide : data_wide;
     assign wrapped_now = !lane_first && (wrapped || mask_start[l]);
     assign data_base   = lane_first ? '0 : (wrapped_now ? second_acc : first_acc);
 
     always_comb begin
       if (mask_negate[l]) begin
-        data_sum.re = data_base.re - data_wide.re;
-        data_sum.im = data_base.im - data_wide.im;
+        data_sum.re = data_base.re - operand.re;
+        data_sum.im = data_base.im - operand.im;
       end else begin
-        data_sum.re = data_base.re + data_wide.re;
-        data_sum.im = data_base.im + data_wide.im;
+        data_sum.re = data_base.re + operand.re;
+        data_sum.im = data_base.im + operand.im;
       end
     end
 
@@ -264,7 +299,7 @@ module sbk_comb_stage1
       bank_lanes       <= lane_next;
       bank_sum         <= sum_next;
       bank_token       <= lane_token;
-      bank_dual        <= lane_dual;
+      bank_mode        <= lane_mode;
       bank_round       <= lane_round;
       bank_phase_first <= lane_round_first;
       bank_phase_last  <= lane_phase_last;

@@ -6,9 +6,11 @@ module sbk_comb_stage2
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int LANE_IDX_W = $clog2(ACC_LANES),
-  localparam int CREDIT_W   = $clog2(RESULT_SLOTS + 1),
-  localparam int DELAY      = SQUARE_LATENCY + FLOAT_LATENCY + TREE_LEVELS
+  localparam int LANE_IDX_W  = $clog2(ACC_LANES),
+  localparam int SQ_IDX_W    = $clog2(SQ_LANES),
+  localparam int ENTRY_W     = TABLE_BLOCKS - 1,
+  localparam int CREDIT_W    = $clog2(RESULT_SLOTS + 1),
+  localparam int DELAY       = SQUARE_LATENCY + FLOAT_LATENCY + TREE_LEVELS
 ) (
   input logic                         clk,
   input logic                         rst_n,
@@ -19,7 +21,7 @@ module sbk_comb_stage2
   input  sbk_comb_lane_t  [ACC_LANES-1:0] bank_lanes,
   input  sbk_comb_sum_t                   bank_sum,
   input  sbk_comb_token_t                 bank_token,
-  input  logic                            bank_dual,
+  input  sbk_mode_e                       bank_mode,
   input  logic            [  ROUND_W-1:0] bank_round,
   input  logic                            bank_phase_first,
   input  logic                            bank_phase_last,
@@ -33,24 +35,51 @@ module sbk_comb_stage2
   input  logic            phase_pop
 );
 
-  typedef struct packed {
-    logic              valid;
-    logic [COMB_W-1:0] combination;
-  } hypothesis_t;
+  typedef logic [ALIGN_Q_W-1:0] base_t;
 
+  // A pick's lanes share the mode and the combination base
   typedef struct packed {
     logic            first;
     logic            last;
     sbk_comb_token_t token;
-  } phase_meta_t;
+    sbk_mode_e       mode;
+    base_t           base;
+  } pick_meta_t;
 
   typedef struct packed {
-    hypothesis_t tag;
-    sbk_stat_t   stat;
+    logic                valid;
+    logic [SQ_IDX_W-1:0] lane;
+    sbk_stat_t           stat;
   } candidate_t;
 
-  function automatic candidate_t better(input candidate_t left, input candidate_t right);
-    return (right.tag.valid && (!left.tag.valid || (right.stat > left.stat))) ? right : left;
+  typedef struct packed {
+    logic              valid;
+    logic [COMB_W-1:0] combination;
+    sbk_stat_t         stat;
+  } choice_t;
+
+  // The right side wins only with a larger word, so ties keep the left.
+  function automatic logic right_wins(input logic left_valid, input sbk_stat_t left_stat,
+                                      input logic right_valid, input sbk_stat_t right_stat);
+    return right_valid && (!left_valid || (right_stat > left_stat));
+  endfunction
+
+  function automatic logic aligned_mode(input sbk_mode_e mode);
+    return (mode == MODE_DUAL) || (mode == MODE_DATA);
+  endfunction
+
+  // Lanes run in hypothesis order, so the base and the lane index give the
+  // combination. Dual and data lanes hold the sign pairs (+,+), (-,-),
+  // (+,-) and (-,+) of one alignment.
+  function automatic logic [COMB_W-1:0] combination_of(input sbk_mode_e mode, input base_t base,
+                                                       input logic [SQ_IDX_W-1:0] lane);
+    logic [1:0] pair;
+    pair = lane[1:0];
+    if (aligned_mode(mode)) begin
+      return COMB_W'(base | base_t'(lane[SQ_IDX_W-1:2])) | (COMB_W'(pair[0]) << ALIGN_Q_W)
+           | (COMB_W'(pair[0] ^ pair[1]) << (ALIGN_Q_W + 1));
+    end
+    return COMB_W'(base | base_t'(lane));
   endfunction
 
   // ===========================================================================
@@ -82,84 +111,125 @@ module sbk_comb_stage2
   end
 
   // ===========================================================================
-  // Picked alignments
+  // Picked lanes and table entries
   // ===========================================================================
 
-  logic                                           pick_go;
-  phase_meta_t                                    pick_meta;
-  logic                                           pick_dual;
-  sbk_comb_sum_t                                  pick_sum;
-  logic signed    [EXP_BASE_W-1:0]                pick_exp;
-  sbk_comb_lane_t [  SQ_LANES-1:0]                pick_lane;
-  logic           [  SQ_LANES-1:0][SEC_LEN_W-1:0] pick_q;
+  logic                                            pick_go;
+  pick_meta_t                                      pick_meta;
+  sbk_comb_sum_t                                   pick_sum;
+  logic signed    [    EXP_BASE_W-1:0]             pick_exp;
+  logic           [                 K_W-1:0]       pick_k;
+  sbk_comb_lane_t [       ACC_LANES-1:0]           pick_lane;
+  sbk_comb_sum_t  [    TABLE_GROUPS-1:0]           pick_table;
+  logic           [    TABLE_GROUPS-1:0]           pick_table_neg;
+  logic           [  ACC_LANES-1:0][LANE_IDX_W-1:0] pick_index;
+  logic           [TABLE_GROUPS-1:0][ENTRY_W-1:0]   table_entry;
+  logic           [TABLE_GROUPS-1:0]               table_neg;
+  base_t                                           pick_base;
+  logic                                            bank_aligned;
 
   always_ff @(posedge clk) begin
     if (!rst_n) pick_go <= 1'b0;
     else pick_go <= go;
   end
 
-  logic [SQ_LANES-1:0][LANE_IDX_W-1:0] pick_index;
+  assign bank_aligned = aligned_mode(bank_mode);
+
+  // Dual and data picks take ALIGN_PICKS alignments, other modes the whole bank.
+  always_comb begin
+    for (int s = 0; s < ACC_LANES; s++) begin
+      if (bank_aligned) pick_index[s] = LANE_IDX_W'(ALIGN_PICKS * int'(pick) + s);
+      else pick_index[s] = LANE_IDX_W'(s);
+    end
+  end
+
+  // Group g of exhaustive pick t takes B pattern u = TABLE_GROUPS t + g. When
+  // u is odd, R_5 is negative and the entry is the negated complement.
+  always_comb begin
+    for (int g = 0; g < TABLE_GROUPS; g++) begin
+      logic [ENTRY_W:0] pattern;
+      pattern = (ENTRY_W + 1)'(TABLE_GROUPS * int'(pick) + g);
+      table_neg[g] = pattern[0];
+      table_entry[g] = pattern[ENTRY_W:1] ^ (pattern[0] ? bin_setup[bank_token.ctx].table_mask : '0);
+    end
+  end
 
   always_comb begin
-    for (int i = 0; i < SQ_LANES; i++) begin
-      if (bank_dual) pick_index[i] = LANE_IDX_W'(DUAL_PICKS * int'(pick) + i);
-      else pick_index[i] = LANE_IDX_W'(SQ_LANES * int'(pick) + i);
-    end
+    case (bank_mode)
+      MODE_DUAL, MODE_DATA:
+        pick_base = base_t'({bank_round, LANE_IDX_W'(0)}) | base_t'(ALIGN_PICKS * int'(pick));
+      MODE_EXHAUSTIVE: pick_base = base_t'(pick) << SQ_IDX_W;
+      default:         pick_base = base_t'({bank_round, LANE_IDX_W'(0)});
+    endcase
   end
 
   always_ff @(posedge clk) begin
     pick_meta.first <= need_credit;
     pick_meta.last  <= bank_phase_last && pick_last;
     pick_meta.token <= bank_token;
-    pick_dual       <= bank_dual;
+    pick_meta.mode  <= bank_mode;
+    pick_meta.base  <= pick_base;
     pick_exp        <= bin_setup[bank_token.ctx].exp_base;
+    pick_k          <= bin_setup[bank_token.ctx].k;
     pick_sum        <= bank_sum;
-    for (int i = 0; i < SQ_LANES; i++) begin
-      pick_lane[i] <= bank_lanes[pick_index[i]];
-      pick_q[i]    <= {bank_round, pick_index[i]};
-      if (bank_dual && (i >= DUAL_PICKS)) pick_lane[i].valid <= 1'b0;
+    for (int s = 0; s < ACC_LANES; s++) begin
+      pick_lane[s] <= bank_lanes[pick_index[s]];
+      if (bank_aligned && (s >= ALIGN_PICKS)) pick_lane[s].valid <= 1'b0;
+    end
+    for (int g = 0; g < TABLE_GROUPS; g++) begin
+      pick_table[g]     <= bank_lanes[TABLE_SIZE+int'(table_entry[g])].first;
+      pick_table_neg[g] <= table_neg[g];
     end
   end
 
   // ===========================================================================
-  // Pilot correlation and data sums
+  // Pilot correlation, data sums and table entries
   // ===========================================================================
 
   logic                                          part_go;
-  phase_meta_t                                   part_meta;
-  logic                                          part_dual;
-  logic signed   [EXP_BASE_W-1:0]                part_exp;
-  sbk_comb_sum_t [  SQ_LANES-1:0]                part_pilot;
-  sbk_comb_sum_t [DUAL_PICKS-1:0]                part_same;
-  sbk_comb_sum_t [DUAL_PICKS-1:0]                part_differ;
-  logic          [  SQ_LANES-1:0]                part_valid;
-  logic          [  SQ_LANES-1:0]                part_flip;
-  logic          [DUAL_PICKS-1:0]                part_cross;
-  logic          [  SQ_LANES-1:0][SEC_LEN_W-1:0] part_q;
+  pick_meta_t                                    part_meta;
+  logic signed   [   EXP_BASE_W-1:0]             part_exp;
+  logic          [       SQ_IDX_W:0]             part_table_lanes;
+  sbk_comb_sum_t [    ACC_LANES-1:0]             part_pilot;
+  sbk_comb_sum_t [  ALIGN_PICKS-1:0]             part_same;
+  sbk_comb_sum_t [  ALIGN_PICKS-1:0]             part_differ;
+  sbk_comb_sum_t [ TABLE_GROUPS-1:0]             part_table;
+  logic          [    ACC_LANES-1:0]             part_valid;
+  logic          [    ACC_LANES-1:0]             part_flip;
+  logic          [  ALIGN_PICKS-1:0]             part_cross;
 
   always_ff @(posedge clk) begin
     if (!rst_n) part_go <= 1'b0;
     else part_go <= pick_go;
   end
 
-  // R_sum - 2 minority is Y, or -Y when the minority chips are +1
+  // R_sum - 2 minority is Y, or -Y when the minority chips are +1. A table
+  // entry is in the first sum of its lane, because its second sum is zero.
   always_ff @(posedge clk) begin
     part_meta <= pick_meta;
-    part_dual <= pick_dual;
     part_exp  <= pick_exp;
-    part_q    <= pick_q;
-    for (int i = 0; i < SQ_LANES; i++) begin
-      part_valid[i]    <= pick_lane[i].valid;
-      part_flip[i]     <= pick_lane[i].flip;
-      part_pilot[i].re <= pick_sum.re - (pick_lane[i].minority.re <<< 1);
-      part_pilot[i].im <= pick_sum.im - (pick_lane[i].minority.im <<< 1);
+    if (pick_k > K_W'(SQ_IDX_W)) part_table_lanes <= (SQ_IDX_W + 1)'(SQ_LANES);
+    else part_table_lanes <= (SQ_IDX_W + 1)'(1) << (pick_k - 1'b1);
+    for (int s = 0; s < ACC_LANES; s++) begin
+      part_valid[s]    <= pick_lane[s].valid;
+      part_flip[s]     <= pick_lane[s].flip;
+      part_pilot[s].re <= pick_sum.re - (pick_lane[s].minority.re <<< 1);
+      part_pilot[s].im <= pick_sum.im - (pick_lane[s].minority.im <<< 1);
     end
-    for (int i = 0; i < DUAL_PICKS; i++) begin
-      part_cross[i]     <= pick_lane[i].crossing;
-      part_same[i].re   <= pick_lane[i].first.re + pick_lane[i].second.re;
-      part_same[i].im   <= pick_lane[i].first.im + pick_lane[i].second.im;
-      part_differ[i].re <= pick_lane[i].first.re - pick_lane[i].second.re;
-      part_differ[i].im <= pick_lane[i].first.im - pick_lane[i].second.im;
+    for (int s = 0; s < ALIGN_PICKS; s++) begin
+      part_cross[s]     <= pick_lane[s].crossing;
+      part_same[s].re   <= pick_lane[s].first.re + pick_lane[s].second.re;
+      part_same[s].im   <= pick_lane[s].first.im + pick_lane[s].second.im;
+      part_differ[s].re <= pick_lane[s].first.re - pick_lane[s].second.re;
+      part_differ[s].im <= pick_lane[s].first.im - pick_lane[s].second.im;
+    end
+    for (int g = 0; g < TABLE_GROUPS; g++) begin
+      if (pick_table_neg[g]) begin
+        part_table[g].re <= -pick_table[g].re;
+        part_table[g].im <= -pick_table[g].im;
+      end else begin
+        part_table[g] <= pick_table[g];
+      end
     end
   end
 
@@ -167,54 +237,69 @@ module sbk_comb_stage2
   // Hypotheses
   // ===========================================================================
 
-  logic                           trial_go;
-  phase_meta_t                    trial_meta;
-  logic signed   [EXP_BASE_W-1:0] trial_exp;
-  sbk_comb_sum_t [  SQ_LANES-1:0] trial_value;
-  hypothesis_t   [  SQ_LANES-1:0] trial_hypothesis;
+  logic                         trial_go;
+  pick_meta_t                   trial_meta;
+  logic signed [EXP_BASE_W-1:0] trial_exp;
+  sbk_comb_sum_t [SQ_LANES-1:0] trial_value;
+  logic          [SQ_LANES-1:0] trial_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) trial_go <= 1'b0;
     else trial_go <= part_go;
   end
 
-  // Dual slots hold (+,+), (-,-), (+,-), (-,+) of two alignments in index order.
-  // Where the pilot sum came out as -Y the data signs are turned too, which
-  // gives -S and the same |S|^2, so the combination keeps its true signs.
   always_ff @(posedge clk) begin
     trial_meta <= part_meta;
     trial_exp  <= part_exp;
   end
 
+  // Where the pilot sum came out as -Y the data signs are turned too, which
+  // gives -S and the same |S|^2, so the combination keeps its true signs.
+  // Data mode has Y = 0 and keeps only (+,+) and (+,-).
   for (genvar i = 0; i < SQ_LANES; i++) begin : g_trial
     localparam int SLOT = i / PAIRS;
     localparam int PAIR = i % PAIRS;
+    localparam int ENTRY = i % TABLE_SIZE;
+    localparam int GROUP = i / TABLE_SIZE;
     localparam logic FIRST_NEG = (PAIR == 1) || (PAIR == 3);
-    localparam logic SECOND_NEG = (PAIR == 1) || (PAIR == 2);
 
-    sbk_comb_sum_t data;
+    sbk_comb_sum_t left;
+    sbk_comb_sum_t right;
     logic          subtract;
+    logic          valid;
 
-    assign data     = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
-    assign subtract = FIRST_NEG ^ part_flip[SLOT];
+    always_comb begin
+      case (part_meta.mode)
+        MODE_DUAL, MODE_DATA: begin
+          left     = part_pilot[SLOT];
+          right    = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
+          subtract = FIRST_NEG ^ part_flip[SLOT];
+          valid    = part_valid[SLOT] && ((PAIR < 2) || part_cross[SLOT])
+                  && ((part_meta.mode == MODE_DUAL) || (PAIR == 0) || (PAIR == 2));
+        end
+        MODE_EXHAUSTIVE: begin
+          left     = part_same[ENTRY];
+          right    = part_table[GROUP];
+          subtract = 1'b0;
+          valid    = (SQ_IDX_W + 1)'(i) < part_table_lanes;
+        end
+        default: begin
+          left     = (i < ACC_LANES) ? part_pilot[i%ACC_LANES] : '0;
+          right    = '0;
+          subtract = 1'b0;
+          valid    = (i < ACC_LANES) && part_valid[i%ACC_LANES];
+        end
+      endcase
+    end
 
     always_ff @(posedge clk) begin
-      if (part_dual) begin
-        trial_hypothesis[i].valid <= part_valid[SLOT] && ((PAIR < 2) || part_cross[SLOT]);
-        trial_hypothesis[i].combination <= COMB_W'(part_q[SLOT])
-                                         | (COMB_W'(FIRST_NEG) << ALIGN_Q_W)
-                                         | (COMB_W'(SECOND_NEG) << (ALIGN_Q_W + 1));
-        if (subtract) begin
-          trial_value[i].re <= part_pilot[SLOT].re - data.re;
-          trial_value[i].im <= part_pilot[SLOT].im - data.im;
-        end else begin
-          trial_value[i].re <= part_pilot[SLOT].re + data.re;
-          trial_value[i].im <= part_pilot[SLOT].im + data.im;
-        end
+      trial_valid[i] <= valid;
+      if (subtract) begin
+        trial_value[i].re <= left.re - right.re;
+        trial_value[i].im <= left.im - right.im;
       end else begin
-        trial_hypothesis[i].valid       <= part_valid[i];
-        trial_hypothesis[i].combination <= COMB_W'(part_q[i]);
-        trial_value[i]                  <= part_pilot[i];
+        trial_value[i].re <= left.re + right.re;
+        trial_value[i].im <= left.im + right.im;
       end
     end
   end
@@ -253,15 +338,15 @@ module sbk_comb_stage2
   // Delay lines beside the lanes
   // ===========================================================================
 
-  localparam int HYPOTHESIS_DELAY = SQUARE_LATENCY + FLOAT_LATENCY;
+  localparam int VALID_DELAY = SQUARE_LATENCY + FLOAT_LATENCY;
 
-  hypothesis_t [SQ_LANES-1:0] hypothesis_delay[HYPOTHESIS_DELAY];
-  logic        [   DELAY-1:0] go_delay;
-  phase_meta_t                meta_delay      [           DELAY];
+  logic       [SQ_LANES-1:0] valid_delay[VALID_DELAY];
+  logic       [   DELAY-1:0] go_delay;
+  pick_meta_t                meta_delay [      DELAY];
 
   always_ff @(posedge clk) begin
-    hypothesis_delay[0] <= trial_hypothesis;
-    for (int i = 1; i < HYPOTHESIS_DELAY; i++) hypothesis_delay[i] <= hypothesis_delay[i-1];
+    valid_delay[0] <= trial_valid;
+    for (int i = 1; i < VALID_DELAY; i++) valid_delay[i] <= valid_delay[i-1];
   end
 
   always_ff @(posedge clk) begin
@@ -278,31 +363,57 @@ module sbk_comb_stage2
   // Largest statistic, lower index on ties
   // ===========================================================================
 
-  candidate_t  [  SQ_LANES-1:0] level0;
-  candidate_t  [SQ_LANES/2-1:0] level1;
-  candidate_t  [SQ_LANES/4-1:0] level2;
-  candidate_t                   level3;
-  candidate_t                   best;
-  candidate_t                   best_next;
-  logic                         tree_go;
-  phase_meta_t                  tree_meta;
+  // Node n of the tree compares nodes 2n and 2n + 1, and node SQ_LANES + i
+  // is lane i, so each level is one register stage.
+  candidate_t [SQ_LANES-1:0] leaf;
+  candidate_t [SQ_LANES-1:1] node;
+  candidate_t                root;
+  choice_t                   offered;
+  choice_t                   best;
+  choice_t                   best_next;
+  logic                      tree_go;
+  pick_meta_t                tree_meta;
 
   always_comb begin
     for (int i = 0; i < SQ_LANES; i++) begin
-      level0[i].tag  = hypothesis_delay[HYPOTHESIS_DELAY-1][i];
-      level0[i].stat = lane_stat[i];
+      leaf[i].valid = valid_delay[VALID_DELAY-1][i];
+      leaf[i].lane  = SQ_IDX_W'(i);
+      leaf[i].stat  = lane_stat[i];
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < SQ_LANES / 2; i++) level1[i] <= better(level0[2*i], level0[2*i+1]);
-    for (int i = 0; i < SQ_LANES / 4; i++) level2[i] <= better(level1[2*i], level1[2*i+1]);
-    level3 <= better(level2[0], level2[1]);
+  for (genvar n = 1; n < SQ_LANES; n++) begin : g_node
+    candidate_t left;
+    candidate_t right;
+
+    if (2 * n >= SQ_LANES) begin : g_leaves
+      assign left  = leaf[2*n-SQ_LANES];
+      assign right = leaf[2*n+1-SQ_LANES];
+    end else begin : g_nodes
+      assign left  = node[2*n];
+      assign right = node[2*n+1];
+    end
+
+    always_ff @(posedge clk) begin
+      node[n] <= right_wins(left.valid, left.stat, right.valid, right.stat) ? right : left;
+    end
   end
 
+  assign root      = node[1];
   assign tree_go   = go_delay[DELAY-1];
   assign tree_meta = meta_delay[DELAY-1];
-  assign best_next = tree_meta.first ? level3 : better(best, level3);
+
+  assign offered.valid       = root.valid;
+  assign offered.combination = combination_of(tree_meta.mode, tree_meta.base, root.lane);
+  assign offered.stat        = root.stat;
+
+  always_comb begin
+    if (tree_meta.first || right_wins(best.valid, best.stat, offered.valid, offered.stat)) begin
+      best_next = offered;
+    end else begin
+      best_next = best;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (tree_go) best <= best_next;
@@ -316,7 +427,7 @@ module sbk_comb_stage2
   always_ff @(posedge clk) begin
     phase.token       <= tree_meta.token;
     phase.stat        <= best_next.stat;
-    phase.combination <= best_next.tag.combination;
+    phase.combination <= best_next.combination;
   end
 
 endmodule
