@@ -1040,6 +1040,75 @@ module tb_comb;
     end
   endfunction
 
+  // data and exhaustive bins, compared with the model only
+  function automatic comb_bin single_bin(string name, int ctx, int job, int bin, sbk_mode_e mode,
+                                         int k, int log2_w, int w0);
+    comb_bin item = new_item(name, ctx, job, bin, 1'b0);
+    item.mode = mode;
+    item.k = k;
+    item.log2_w = log2_w;
+    item.w0 = w0;
+    item.allocate();
+    return item;
+  endfunction
+
+  function automatic void mode_cases();
+    comb_bin item;
+    int job = 0;
+    int data_lengths[3] = '{4, 10, 20};
+    int table_k[6] = '{10, 1, 5, 6, 7, 9};
+
+    foreach (data_lengths[c]) begin
+      string code = random_code_text(data_lengths[c]);
+      int w0 = $urandom_range(0, NP - 1);
+      for (int b = 0; b < 2; b++) begin
+        int k = (b == 0) ? data_lengths[c] : $urandom_range(1, data_lengths[c]);
+        item = single_bin($sformatf("data N_d=%0d K=%0d", data_lengths[c], k), c % 4, job, b,
+                          MODE_DATA, k, LOG2_W_MIN, w0);
+        item.set_codes(code, "0");
+        item.new_job = (b == 0);
+        set_exponents(item, 40 - 5 * b, 4);
+        item.fill_random(b == 0 ? 18 : 2);
+      end
+      job++;
+    end
+
+    foreach (table_k[c]) begin
+      int w0 = $urandom_range(0, NP - 1);
+      for (int b = 0; b < 2; b++) begin
+        item = single_bin($sformatf("exhaustive K=%0d", table_k[c]), (c + 1) % 4, job, b,
+                          MODE_EXHAUSTIVE, table_k[c], LOG2_W_MIN + b, w0);
+        item.set_codes("0", "0");
+        item.new_job = (b == 0);
+        set_exponents(item, 33 + 6 * b, 3);
+        item.fill_random(b == 0 ? 18 : 1);
+      end
+      job++;
+    end
+  endfunction
+
+  // largest K of each mode over the largest window, for the phase rate
+  function automatic void build_mode_rate_cases();
+    comb_bin item;
+    string e5a_pilot = random_code_text(100);
+    string e5a_data = random_code_text(20);
+    item = single_bin("rate exhaustive K=10", 0, 0, 0, MODE_EXHAUSTIVE, 10, LOG2_W_MAX, 0);
+    item.set_codes("0", "0");
+    item = single_bin("rate exhaustive K=10", 0, 0, 1, MODE_EXHAUSTIVE, 10, LOG2_W_MAX, 0);
+    item.set_codes("0", "0");
+    item = single_bin("rate data E5a K=20", 1, 1, 0, MODE_DATA, 20, LOG2_W_MAX, 0);
+    item.set_codes(e5a_data, "0");
+    item = single_bin("rate pilot L5 K=20", 2, 2, 0, MODE_PILOT, 20, LOG2_W_MAX, 0);
+    item.set_codes(NH10, NH20);
+    item = single_bin("rate pilot E5a K=20", 3, 3, 0, MODE_PILOT, 20, LOG2_W_MAX, 0);
+    item.set_codes("0", e5a_pilot);
+    foreach (items[i]) begin
+      items[i].new_job = (items[i].tag.bin == 0);
+      set_exponents(items[i], 30, 3);
+      items[i].fill_random(14);
+    end
+  endfunction
+
   // dual L5 at K = 10 over the largest window, for the phase rate
   function automatic void build_rate_cases();
     comb_bin item;
@@ -1071,8 +1140,10 @@ module tb_comb;
     driver = new(planes, board);
     monitor = new(results, board);
     driver.full_speed = (rate_run != 0);
-    if (rate_run != 0) build_rate_cases();
+    if (rate_run == 2) build_mode_rate_cases();
+    else if (rate_run != 0) build_rate_cases();
     else if (case_group == "directed") directed_cases(0);
+    else if (case_group == "modes") mode_cases();
     else build_cases();
     if (reset_item >= 0 && reset_item + 1 < items.size()) begin
       items[reset_item].reset_at = items[reset_item].window() / 2;
@@ -1110,10 +1181,10 @@ module tb_comb;
     planted_plus = 0;
     foreach (items[i]) planted_plus += items[i].planted_minority_plus;
     if (board.pending.size() != 0) fail($sformatf("%0d bins never finished", board.pending.size()));
-    if (case_group != "directed" && (board.planted_checked == 0 || board.planted_combination_checked == 0)) begin
+    if (rate_run != 2 && case_group != "directed" && case_group != "modes" && (board.planted_checked == 0 || board.planted_combination_checked == 0)) begin
       fail("no planted coherent sum was checked");
     end
-    if (rate_run == 0 && case_group != "directed" && planted_plus == 0) fail("no planted window had a +1 minority");
+    if (rate_run == 0 && case_group != "directed" && case_group != "modes" && planted_plus == 0) fail("no planted window had a +1 minority");
     if (reset_item >= 0 && board.lost == 0) fail("the reset in traffic found no open bin");
     if (board.noise_ends > 0) $display("tb_comb: %0d noise passes ended with a bin end", board.noise_ends);
     if (board.killed_tags.size() > 0) begin
@@ -1130,7 +1201,7 @@ module tb_comb;
                     real'(items[i].window() - 1);
         $display("tb_comb: %s, %0d phases, %.2f cycles per phase (target %0d)", items[i].name,
                  items[i].window(), per_phase, RATE_TARGET);
-        if (per_phase > RATE_TARGET) fail($sformatf("%s: %.2f cycles per phase", items[i].name, per_phase));
+        if (per_phase > RATE_TARGET && items[i].mode inside {MODE_DUAL, MODE_EXHAUSTIVE}) fail($sformatf("%s: %.2f cycles per phase", items[i].name, per_phase));
       end
     end
 

@@ -30,3 +30,11 @@ $(eval $(call sim_test,comb_all_full_s19,dv/comb/tb_comb.f,tb_comb,19,sbk_comb,$
 $(eval $(call sim_test,comb_all_layout_s10,dv/comb/tb_comb.f,tb_comb,10,sbk_comb,$(COMB_MODEL),SBK_LAYOUT_SIZE,))
 $(eval $(call sim_test,comb_all_layout_s17,dv/comb/tb_comb.f,tb_comb,17,sbk_comb,$(COMB_MODEL),SBK_LAYOUT_SIZE,))
 
+
+# =============================================================================
+# Data and exhaustive modes, and the phase rate of each mode at its largest K
+# =============================================================================
+
+$(eval $(call sim_test,comb_modes_layout_s21,dv/comb/tb_comb.f,tb_comb,21,sbk_comb,$(COMB_MODEL),SBK_LAYOUT_SIZE,+cases=modes))
+$(eval $(call sim_test,comb_modes_full_s22,dv/comb/tb_comb.f,tb_comb,22,sbk_comb,$(COMB_MODEL),,+cases=modes))
+$(eval $(call sim_test,comb_mode_rate_s23,dv/comb/tb_comb.f,tb_comb,23,sbk_comb,$(COMB_MODEL),,+rate=2))
