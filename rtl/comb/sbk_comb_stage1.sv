@@ -119,7 +119,7 @@ module sbk_comb_stage1
     endcase
   end
 
-  assign op_pilot_off = (op_mode == MODE_DATA) || (op_table && (pilot_block >= T_W'(op_k)));
+  assign op_pilot_off = (op_mode == MODE_DATA) || (op_table && (pilot_block >= op_k));
   assign lanes_left  = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
 
   // lanes and picks of this round
