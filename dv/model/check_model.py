@@ -509,7 +509,8 @@ def full_space_reference(k, frames):
 def check_full_space(driver, checker, rng):
     lags = 64
     cases = ((1, 20, "random"), (1, 40, "strong"), (2, 20, "random"), (2, 20, "strong"),
-             (1, 1, "random"), (1, 40, "full scale"), (2, 40, "full scale"))
+             (1, 1, "random"), (1, 40, "full scale"), (2, 40, "full scale"), (1, 6, "strong first"),
+             (2, 6, "strong first"))
     for k, blocks, kind in cases:
         frames = []
         for b in range(blocks):
@@ -518,6 +519,8 @@ def check_full_space(driver, checker, rng):
             values = rng.integers(-scale, scale + 1, lags) + 1j * rng.integers(-scale, scale + 1, lags)
             if kind == "strong" and b == blocks - 1:
                 e += 9
+            if kind == "strong first" and b < 2:
+                e += 30
             if kind == "full scale":
                 e = 30
                 values = np.full(lags, -131072 - 131072j) if k == 1 or b % 2 == 0 else \

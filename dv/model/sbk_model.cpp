@@ -395,7 +395,9 @@ void FullSpaceSum::add(const std::vector<uint64_t>& term, int term_exponent, int
     } else if (rescale > 0) {
       value = (value + (uint64_t(1) << (rescale - 1))) >> rescale;
     }
-    value += (term[n] + (uint64_t(1) << (narrow - 1))) >> narrow;
+    // A term below 2^38 rounds to zero past a shift of 38, and C++ leaves
+    // shifts of 64 or more undefined.
+    if (narrow < 40) value += (term[n] + (uint64_t(1) << (narrow - 1))) >> narrow;
     if (value >> kFullMantissaBits) wide_ = true;
     mantissa_[n] = value;
   }
