@@ -7,6 +7,12 @@
 module tb_comb_full;
   import sbk_pkg::*;
 
+  import "DPI-C" function void         sbk_model_init(int log2_n);
+  import "DPI-C" function void         sbk_model_full_begin(int k, int lags);
+  import "DPI-C" function void         sbk_model_full_lag(int n, int re, int im);
+  import "DPI-C" function void         sbk_model_full_frame(int exponent);
+  import "DPI-C" function int unsigned sbk_model_full_stat(int n);
+
   localparam int WATCHDOG   = 200000;
   localparam int BEATS      = N / LANES;
   localparam int BEAT_W     = LOG2_N - 2;
@@ -114,6 +120,7 @@ module tb_comb_full;
     int       strong_frame; // frame with a large exponent, or -1
   } bin_t;
 
+  int                 model_checked;
   int                 frame_exp  [$];
   int                 frame_block[$];
   int                 frame_re   [$][];
@@ -221,6 +228,25 @@ module tb_comb_full;
       expected.push_back(to_float(sums[lag], running));
       expected.push_back(to_float(sums[lag + NP / 2], running));
     end
+    against_model(bin, sums, running);
+  endfunction
+
+  // the same frames through the transaction model
+  function automatic void against_model(bin_t bin, longint unsigned sums[], int running);
+    int wrong = 0;
+    sbk_model_full_begin(bin.k, NP);
+    foreach (frame_exp[f]) begin
+      for (int n = 0; n < NP; n++) sbk_model_full_lag(n, frame_re[f][n], frame_im[f][n]);
+      sbk_model_full_frame(frame_exp[f]);
+    end
+    for (int n = 0; n < NP; n++) begin
+      if (sbk_model_full_stat(n) != to_float(sums[n], running)) begin
+        wrong++;
+        if (wrong <= 3) fail($sformatf("lag %0d: model statistic 0x%08x, reference 0x%08x", n,
+                                       sbk_model_full_stat(n), to_float(sums[n], running)));
+      end
+    end
+    model_checked++;
   endfunction
 
   // ===========================================================================
@@ -398,6 +424,7 @@ module tb_comb_full;
     void'($value$plusargs("gap=%d", gap_percent));
     void'($value$plusargs("stall=%d", stall_percent));
 
+    sbk_model_init(LOG2_N);
     rst_n = 1'b0;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
@@ -417,6 +444,7 @@ module tb_comb_full;
     foreach (plan[b]) run_bin(plan[b]);
 
     repeat (20) @(posedge clk);
+    if (model_checked != plan.size()) fail($sformatf("%0d of %0d bins compared with the model", model_checked, plan.size()));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
