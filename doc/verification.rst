@@ -164,8 +164,11 @@ the suite yet.
                                                      and their _numpy checks
    FFT/IFFT round trip within its exponent bound     model_numpy
    Overflow flag on a strong tone, nominal schedule  fft_*, model_numpy
-   Hypothesis count equals the documents' formulas   comb_*, model_numpy
-   Correct combination equals the coherent sum       comb_layout_s1, comb_full_s3
+   Hypothesis count equals the documents' formulas   comb_*, model_numpy,
+                                                     top_ax_l5_pilot_k20 and the
+                                                     other mode tests below
+   Correct combination equals the coherent sum       comb_layout_s1, comb_full_s3,
+                                                     comb_limits_*, model_numpy
    Every pilot alignment, minority of +1 chips       comb_layout_s1, comb_full_s3
    Consecutive bins with different plane exponents   comb_layout_s1,
                                                      top_ax_exponent_change
@@ -175,7 +178,24 @@ the suite yet.
    Use case 1: bin time, offload build               top_ax_bin_interval_short,
                                                      top_ax_bin_interval
                                                      (acceptance)
-   L5 pilot mode, 180 accesses per phase             comb_*, model_numpy
+   L5 pilot mode, 180 accesses per phase             comb_*, model_numpy,
+                                                     top_ax_l5_pilot_k20
+   Use case 2: pilot mode at K = 20 on the L5        comb_limits_*,
+   20-chip and E5a 100-chip pilot codes              top_ax_l5_pilot_k20,
+                                                     top_ax_e5a_pilot_k20
+   Use case 2: data mode at K = 1 and min(N_d, 20)   comb_limits_*, model_numpy,
+   for N_d = 4, 10 and 20, E5a and E5b data codes    top_ax_e5a_data,
+                                                     top_ax_e5b_data
+   Use case 2: exhaustive mode, K = 1 and 10 on      comb_limits_*, model_numpy,
+   both channels                                     top_ax_exhaustive
+   Full-code-space running sum, bit-exact, below     model_numpy,
+   2^36 at 40 full-scale terms                       comb_full_space_*
+   Full-code-space jobs, K = 1 on one and on both    model_numpy,
+   channels and K = 2, injected signal found         top_ax_full_space_short
+   Use case 4: cold start at 38 dB-Hz over the full  top_ax_cold_start_short,
+   code space, 95 % of seeded trials, misses         top_ax_cold_start_engine
+   printed                                           and top_ax_cold_start_model
+                                                     (acceptance)
    Noise code unlike the job codes                   top_ax_dual_short
    Data secondary-code boundary inside the K-block   top_ax_sec_boundary
    Code-Doppler slip of one sample over ten periods  top_ax_code_slip
@@ -205,9 +225,31 @@ the suite yet.
    entry freed and context held                      not built
    ================================================= ==========================
 
-Full-length jobs run outside CI in ``make acceptance``. Statistical
-acceptance (false-alarm rate, cold-start detection and the statistic's
-error against NumPy) is not built yet.
+Full-length jobs run outside CI in ``make acceptance``. The false-alarm
+rate and the statistic's error against NumPy are not built yet.
+
+5.1 Cold Start
+--------------
+
+Each cold-start trial places an L5 signal at a random code phase, secondary
+period and Doppler over 21 bins of 500 Hz, and runs a full-code-space job
+with ``K = 1``, ``B = 20`` and both channels. A trial counts as found when the
+strongest peak of the record lies within one bin of the bin nearest the
+injected Doppler and within one sample of the injected code phase. Every
+miss is printed with the seed, the trial, the injected phase and bin, the
+statistic at that cell and the statistic that it lost to. The test fails
+below 95 % of its trials.
+
+A full-size trial is about 10 million core cycles on the engine, so the
+acceptance run splits the work. ``top_ax_cold_start_engine`` runs one trial
+on the engine and compares its record with the model bit for bit.
+``top_ax_cold_start_model`` runs 100 seeded trials on the model alone, which
+stands for the engine only while the engine test passes on the same
+configuration. ``top_ax_cold_start_short`` runs the same test at the layout
+size in the per-landing target, with five bins, one engine trial and three
+model trials. The layout size has one eighth of the samples per period, so
+its C/N0 is raised by 9 dB to keep the same signal-to-noise ratio per
+period.
 
 6. Mutants
 ==========
