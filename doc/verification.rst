@@ -211,7 +211,10 @@ the suite yet.
                                                      top_rx_submit_refusals
    Code set and slot kept while a queued job names   top_ax_rewrite_while_queued,
    them                                              top_rx_rewrite_while_queued
-   Joined 22 ms capture and a job on it              top_rx_joined_capture
+   Joined 22 ms capture and a job on it              top_rx_joined_capture,
+                                                     top_rx_full_space_joined
+   Full-code-space bins of 20 blocks, both builds    top_ax_full_space_long,
+                                                     top_rx_full_space_joined
    Peak list, threshold and record against an        peak_s1, peak_s2,
    independent reference, back-to-back results,      peak_layout_s3,
    kills, and a job ending right after its noise     peak_early_end_s4
