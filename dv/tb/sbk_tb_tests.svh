@@ -82,6 +82,7 @@ class sbk_test_runner;
       "cold_start":      test_cold_start();
       "full_space_long": test_full_space_long();
       "full_space_joined": test_full_space_joined();
+      "full_space_retry": test_full_space_retry();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 

@@ -75,3 +75,31 @@
     env.wait_records(1);
     checks++;
   endtask
+
+  // ===========================================================================
+  // Overflow and retry of a full-code-space bin
+  // ===========================================================================
+
+  // A strong tone saturates the nominal schedule, so a bin is discarded, the
+  // speculative next bin is killed while it is open in the combiner, and
+  // the discarded bin runs again with the safe schedule.
+  task automatic test_full_space_retry();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+
+    if (!offload) $fatal(1, "full_space_retry runs in the offload build");
+    load_l5();
+    cfg    = mode_cfg(MODE_FULL, 1'b0, 1, 4, 1'b1, SET_L5_DATA, SET_L5_PILOT, 3, 500.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    signal.cw_amplitude = 10.0;
+    signal.cw_hz        = 3100.0;
+    job = mode_job("full_space_retry", cfg, signal, 1, default_cn0() + 12.0);
+    job.expect_retry = 1'b1;
+    env.submit_job(job);
+    env.wait_records(1);
+
+    if (env.sb.finished.size() == 0 || env.sb.finished[$].got[0][31:24] == 0)
+      `SBK_ERROR(("full_space_retry: the record reports no retry"));
+    checks++;
+  endtask
