@@ -216,6 +216,7 @@ the suite yet.
    Full-code-space bins of 20 blocks, both builds    top_ax_full_space_long,
                                                      top_rx_full_space_joined
    Full-code-space bin killed while open, retried    top_ax_full_space_retry
+   Full-code-space bins between windowed bins        top_ax_full_space_mixed
    Peak list, threshold and record against an        peak_s1, peak_s2,
    independent reference, back-to-back results,      peak_layout_s3,
    kills, and a job ending right after its noise     peak_early_end_s4

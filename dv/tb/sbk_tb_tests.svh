@@ -83,6 +83,7 @@ class sbk_test_runner;
       "full_space_long": test_full_space_long();
       "full_space_joined": test_full_space_joined();
       "full_space_retry": test_full_space_retry();
+      "full_space_mixed": test_full_space_mixed();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 

@@ -103,3 +103,45 @@
       `SBK_ERROR(("full_space_retry: the record reports no retry"));
     checks++;
   endtask
+
+  // ===========================================================================
+  // Full-code-space bins between windowed bins of other contexts
+  // ===========================================================================
+
+  // Four contexts share the slots, so full-code-space bins alternate with
+  // dual, pilot and data bins, and the combiner hands its planes and its
+  // result port from one path to the other at every slot.
+  task automatic test_full_space_mixed();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     jobs[$];
+    sbk_mode_e  modes[CTX];
+    int         phase;
+
+    if (!offload) $fatal(1, "full_space_mixed runs in the offload build");
+    load_l5();
+    modes = '{MODE_FULL, MODE_DUAL, MODE_FULL, MODE_PILOT};
+    modes.shuffle();
+    for (int c = 0; c < CTX; c++) begin
+      case (modes[c])
+        MODE_FULL: begin
+          cfg = mode_cfg(MODE_FULL, $urandom_range(1, 0), (c % 2) + 1, 2 * $urandom_range(2, 1),
+                         (c % 2) == 0, SET_L5_DATA, SET_L5_PILOT, 3, 500.0);
+        end
+        MODE_PILOT: begin
+          cfg = mode_cfg(MODE_PILOT, 1'b1, $urandom_range(8, 2), 0, 1'b0, SET_L5_DATA,
+                         SET_L5_PILOT, 3, 250.0);
+        end
+        default: begin
+          cfg = l5_dual_cfg($urandom_range(6, 2), LOG2_W_MIN, 3, -1000.0);
+        end
+      endcase
+      signal = l5_signal(cfg, 1, default_cn0() + 6.0);
+      phase  = (modes[c] == MODE_FULL) ? $urandom_range(NP - 1, 0) : phase_in_window(cfg, 0);
+      jobs.push_back(offload_job($sformatf("mixed_mode%0d_ctx%0d", modes[c], c), c, cfg, signal, 1,
+                                 phase, $urandom_range(199, 0)));
+      mode_combination(jobs[$], signal, 1);
+    end
+    run_mode_jobs(jobs);
+    checks++;
+  endtask

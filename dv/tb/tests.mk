@@ -56,12 +56,13 @@ $(eval $(call top_test,cold_start_short,ax,cold_start,47,SBK_LAYOUT_SIZE,+SBK_TR
 $(eval $(call top_test,full_space_long,ax,full_space_long,48,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,full_space_joined,rx,full_space_joined,49,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,full_space_retry,ax,full_space_retry,50,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 
 # The scheduler refuses modes 2 to 4 with BAD_MODE, and passes neither B nor
 # the both bit in the slot command, so these jobs never run on the engine.
 KNOWN_FAILING += top_ax_e5a_data top_ax_e5b_data top_ax_exhaustive top_ax_full_space_short
 KNOWN_FAILING += top_ax_cold_start_short top_ax_full_space_long top_rx_full_space_joined
-KNOWN_FAILING += top_ax_full_space_retry
+KNOWN_FAILING += top_ax_full_space_retry top_ax_full_space_mixed
 
 
 # =============================================================================
