@@ -137,16 +137,14 @@ module sbk_comb_full_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill_hit) begin
-      beat_count   <= 0;
-      frame_count  <= 0;
-      result_count <= 0;
+      beat_count  <= 0;
+      frame_count <= 0;
     end else begin
       if (full_hdr_fire) begin
-        bin_hdr      <= hdr;
-        frame_count  <= 0;
-        beat_count   <= 0;
-        result_count <= 0;
-        last_odd     <= 1'b1;
+        bin_hdr     <= hdr;
+        frame_count <= 0;
+        beat_count  <= 0;
+        last_odd    <= 1'b1;
       end
       if (open && wr_ready && (wr_valid != '0)) begin
         if (wr_first) begin
@@ -159,9 +157,16 @@ module sbk_comb_full_checker
           beat_count <= beat_count + 1;
         end
       end
-      if (full_result_valid && result_ready && (result.kind == RESULT_PHASE)) begin
-        result_count <= result_count + 1;
-      end
+    end
+  end
+
+  // A result already on the port at a kill still leaves, so the result count
+  // runs on until the next header.
+  always_ff @(posedge clk) begin
+    if (!rst_n || full_hdr_fire) begin
+      result_count <= 0;
+    end else if (full_result_valid && result_ready && (result.kind == RESULT_PHASE)) begin
+      result_count <= result_count + 1;
     end
   end
 

@@ -390,9 +390,13 @@ module tb_comb_full;
     killed = 0;
     for (int f = 0; f < frames && !killed; f++) send_frame(bin, f, f == frames - 1, killed);
     send_end(bin, killed);
+    // Phase results that left before the kill may still arrive, and are
+    // checked like any other, but the bin end must not.
     if (killed) begin
       repeat (50) @(posedge clk);
-      if (phases_seen != 0) fail("results of a killed bin");
+      if (ends_seen != ends_before) fail("bin end of a killed bin");
+      $display("[%0t] bin k %0d blocks %0d both %0d killed after %0d phase results", $time,
+               bin.k, bin.blocks, bin.both, phases_seen);
     end else begin
       while (ends_seen == ends_before) @(posedge clk);
       $display("[%0t] bin k %0d blocks %0d both %0d: %0d phases and the bin end match", $time,
@@ -431,7 +435,8 @@ module tb_comb_full;
     repeat (5) @(posedge clk);
 
     // K = 1 on one channel with a strong late block, both channels, K = 2,
-    // the shortest bins and a bin killed in its third frame
+    // the shortest bins, a bin killed in its third frame and one killed in
+    // its last frame while its results leave
     job = 0;
     plan.push_back('{tag: '{ctx: 0, job: 1, bin: 0, noise: 0}, k: 1, blocks: 20, both: 0, kill_frame: -1, strong_frame: 19});
     plan.push_back('{tag: '{ctx: 0, job: 1, bin: 1, noise: 0}, k: 1, blocks: 20, both: 1, kill_frame: -1, strong_frame: 30});
@@ -441,6 +446,8 @@ module tb_comb_full;
     plan.push_back('{tag: '{ctx: 2, job: 3, bin: 1, noise: 0}, k: 1, blocks: 3, both: 1, kill_frame: 2, strong_frame: -1});
     plan.push_back('{tag: '{ctx: 3, job: 4, bin: 0, noise: 0}, k: 1, blocks: 3, both: 1, kill_frame: -1, strong_frame: 0});
     plan.push_back('{tag: '{ctx: 3, job: 4, bin: 1, noise: 0}, k: 2, blocks: 4, both: 0, kill_frame: -1, strong_frame: 2});
+    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 2, noise: 0}, k: 2, blocks: 4, both: 0, kill_frame: 3, strong_frame: -1});
+    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 2, noise: 0}, k: 1, blocks: 2, both: 0, kill_frame: -1, strong_frame: 1});
     foreach (plan[b]) run_bin(plan[b]);
 
     repeat (20) @(posedge clk);
