@@ -221,7 +221,10 @@ already in the FFT finishes under its killed flag and is discarded at the
 output. A source cut short finishes its frame with zeros under the killed
 flag, because frames are atomic. Commands accepted after the pulse are
 unaffected. A killed bin counts as read in both interlocks from the pulse
-onward, and the combiner and peak unit drop its results.
+onward, and the combiner and peak unit drop its results. A bin header of
+killed work that is still waiting at the pulse is withdrawn in the next
+cycle, which is the one exception to the hold rule of section 1, and a
+header that the combiner takes in the cycle of its own kill opens no bin.
 
 5. Combiner
 ===========

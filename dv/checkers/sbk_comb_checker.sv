@@ -27,6 +27,7 @@ module sbk_comb_checker
   input logic                        end_killed,
   input logic         [   PHASE_W:0] read_count,
   input logic                        read_all,
+  input logic                        kill_valid,   // withdraws a waiting header
 
   // results
   input logic        result_valid,
@@ -105,7 +106,8 @@ module sbk_comb_checker
 
   assert_hdr_hold :
   assert property (
-    @(posedge clk) disable iff (!rst_n) hdr_valid && !hdr_ready |=> hdr_valid && (hdr == last_hdr)
+    @(posedge clk) disable iff (!rst_n)
+    hdr_valid && !hdr_ready && !kill_valid |=> hdr_valid && (hdr == last_hdr)
   )
   else $error("sbk_comb: bin header changed while waiting for ready");
 
@@ -288,6 +290,7 @@ bind sbk_comb sbk_comb_checker u_comb_checker (
   .end_killed        (planes.end_killed),
   .read_count        (read_count),
   .read_all          (read_all),
+  .kill_valid        (kill.valid),
   .result_valid      (result_valid),
   .result_ready      (result_ready),
   .result            (result),

@@ -101,12 +101,18 @@ module sbk_xmul_checker
   ))
   else $error("sbk_xmul: FFT input beat changed while waiting");
 
+  // A waiting header of killed work is withdrawn.
   assert_hdr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hdr_valid && !hdr_ready |=> hdr_valid && $stable(
+    hdr_valid && !hdr_ready && !(kill_valid && kill_hits(hdr.tag)) |=> hdr_valid && $stable(
       hdr
   ))
   else $error("sbk_xmul: bin header changed while waiting");
+
+  assert_hdr_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_valid && !hdr_ready && kill_valid && kill_hits(hdr.tag) |=> !hdr_valid)
+  else $error("sbk_xmul: header of killed work still offered");
 
   assert_end_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -18,6 +18,7 @@ module tb_comb_full;
   localparam int BEAT_W     = LOG2_N - 2;
   localparam int ALIGN_MAX  = 19;
   localparam int SUM_BITS   = 36;
+  localparam int KILL_AT_HEADER = -2;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -116,7 +117,8 @@ module tb_comb_full;
     int       k;
     int       blocks;
     bit       both;
-    int       kill_frame;   // frame in which the bin is killed, or -1
+    int       kill_frame;   // frame in which the bin is killed, -1 for none,
+                            // or KILL_AT_HEADER
     int       strong_frame; // frame with a large exponent, or -1
   } bin_t;
 
@@ -266,8 +268,15 @@ module tb_comb_full;
     hdr.log2_w = 4'(LOG2_NP);
     planes.hdr       <= hdr;
     planes.hdr_valid <= 1'b1;
+    // the kill meets the header in the cycle in which it is taken
+    if (bin.kill_frame == KILL_AT_HEADER) begin
+      kill.valid     <= 1'b1;
+      kill.tag       <= bin.tag;
+      kill.whole_job <= 1'b0;
+    end
     do @(posedge clk); while (!planes.hdr_ready);
     planes.hdr_valid <= 1'b0;
+    kill.valid       <= 1'b0;
   endtask
 
   task automatic send_frame(bin_t bin, int f, bit final_frame, output bit killed);
@@ -387,8 +396,12 @@ module tb_comb_full;
     current_live = 1;
     send_header(bin);
     frames = frame_exp.size();
-    killed = 0;
+    killed = bin.kill_frame == KILL_AT_HEADER;
     for (int f = 0; f < frames && !killed; f++) send_frame(bin, f, f == frames - 1, killed);
+    if (killed) begin
+      @(posedge clk);
+      if (!planes.read_all) fail("read_all low after the bin was killed");
+    end
     send_end(bin, killed);
     // Phase results that left before the kill may still arrive, and are
     // checked like any other, but the bin end must not.
@@ -436,7 +449,8 @@ module tb_comb_full;
 
     // K = 1 on one channel with a strong late block, both channels, K = 2,
     // the shortest bins, a bin killed in its third frame and one killed in
-    // its last frame while its results leave
+    // its last frame while its results leave, and one killed as its header
+    // is taken
     job = 0;
     plan.push_back('{tag: '{ctx: 0, job: 1, bin: 0, noise: 0}, k: 1, blocks: 20, both: 0, kill_frame: -1, strong_frame: 19});
     plan.push_back('{tag: '{ctx: 0, job: 1, bin: 1, noise: 0}, k: 1, blocks: 20, both: 1, kill_frame: -1, strong_frame: 30});
@@ -448,6 +462,8 @@ module tb_comb_full;
     plan.push_back('{tag: '{ctx: 3, job: 4, bin: 1, noise: 0}, k: 2, blocks: 4, both: 0, kill_frame: -1, strong_frame: 2});
     plan.push_back('{tag: '{ctx: 3, job: 4, bin: 2, noise: 0}, k: 2, blocks: 4, both: 0, kill_frame: 3, strong_frame: -1});
     plan.push_back('{tag: '{ctx: 3, job: 4, bin: 2, noise: 0}, k: 1, blocks: 2, both: 0, kill_frame: -1, strong_frame: 1});
+    plan.push_back('{tag: '{ctx: 0, job: 5, bin: 0, noise: 0}, k: 1, blocks: 2, both: 1, kill_frame: KILL_AT_HEADER, strong_frame: -1});
+    plan.push_back('{tag: '{ctx: 0, job: 5, bin: 0, noise: 0}, k: 1, blocks: 2, both: 1, kill_frame: -1, strong_frame: -1});
     foreach (plan[b]) run_bin(plan[b]);
 
     repeat (20) @(posedge clk);

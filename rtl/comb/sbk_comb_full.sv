@@ -113,6 +113,7 @@ module sbk_comb_full
   logic [NP_COUNT_W-1:0]   emitted;
   logic                    kill_hit;
   logic                    hdr_fire;
+  logic                    hdr_killed;
   logic                    wr_fire;
   logic                    adding;
   logic                    pending_write;
@@ -130,9 +131,13 @@ module sbk_comb_full
                  && (kill_whole_job || kill_tag.noise || (tag.bin >= kill_tag.bin));
   assign flush = !rst_n || kill_hit;
 
+  // A header taken in the cycle of its own kill opens nothing.
+  assign hdr_killed = kill_valid && (kill_tag.ctx == hdr_tag.ctx) && (kill_tag.job == hdr_tag.job)
+                   && (kill_whole_job || kill_tag.noise || (hdr_tag.bin >= kill_tag.bin));
+
   always_ff @(posedge clk) begin
     if (!rst_n) open <= 1'b0;
-    else if (hdr_fire) open <= 1'b1;
+    else if (hdr_fire) open <= !hdr_killed;
     else if (kill_hit || end_fire) open <= 1'b0;
   end
 
@@ -421,7 +426,7 @@ module sbk_comb_full
   end
 
   always_ff @(posedge clk) begin
-    if (hdr_fire) emitted <= '0;
+    if (!rst_n || hdr_fire) emitted <= '0;
     else if (queue_pop) emitted <= emitted + 1'b1;
   end
 

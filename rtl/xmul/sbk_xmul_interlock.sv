@@ -78,6 +78,7 @@ module sbk_xmul_interlock
   logic                                  taken_noise;
   logic                                  hdr_first_of_job;
   logic                                  hdr_released;
+  logic                                  hdr_withdrawn;
   logic                                  open_others;
 
   // bins the combiner has seen and that still need a bin end
@@ -164,6 +165,8 @@ module sbk_xmul_interlock
   // because read_all stays low once this bin is open. Every full-code-space
   // header waits in the same way.
   assign hdr_taken = hdr_valid && hdr_ready;
+  assign hdr_withdrawn = hdr_pending && !hdr_ready && kill.valid
+                      && kill_hits(kill.tag, kill.whole_job, hdr_tag);
   assign hdr_first_of_job = !taken_valid || hdr_tag.noise || taken_noise || hdr_full
                          || (hdr_tag.ctx != taken_ctx) || (hdr_tag.job != taken_job);
   assign hdr_valid = hdr_pending && (!hdr_first_of_job || hdr_released);
@@ -174,7 +177,7 @@ module sbk_xmul_interlock
       hdr_released <= 1'b0;
     end else begin
       if (hdr_taken) taken_valid <= 1'b1;
-      if (hdr_taken) begin
+      if (hdr_taken || hdr_withdrawn) begin
         hdr_released <= 1'b0;
       end else if (hdr_pending && read_all && !open_others) begin
         hdr_released <= 1'b1;

@@ -504,6 +504,11 @@ module sbk_xmul_sequencer
         hdr_valid <= 1'b1;
       end else if (hdr_ready) begin
         hdr_valid <= 1'b0;
+      end else if (kill.valid && kill_hits(kill.tag, kill.whole_job, hdr.tag)) begin
+        // A waiting header of killed work is withdrawn, because a full-code-
+        // space header can wait for a whole bin and would otherwise open a
+        // bin that no frame will fill.
+        hdr_valid <= 1'b0;
       end
     end
   end
