@@ -127,7 +127,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Item | Reason |
 |------|--------|
 | Test `top_ax_e5a_pilot` fails | At seed 24 noise in one of eight blocks lets another pilot alignment win at the injected phase and bin. The record matches the model |
-| Exhaustive, data and full-code-space combiner modes | Not built yet, so descriptors with these modes are refused |
+| Data, exhaustive and full-code-space jobs | The sequencer and combiner carry them, but the scheduler still refuses modes 2 to 4, so their top-level tests are listed as known failing |
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
