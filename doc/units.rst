@@ -194,6 +194,14 @@ with its writes. The combiner keeps two header sets,
 and ``hdr_ready`` falls when both are in use. Within a job, the ``i``-th window write of a
 bin, counted in FFT output order on any plane, waits until the combiner has
 read ``i + 1`` phases of the previous bin, or ``read_all`` is high.
+``read_count`` counts the phases read of the oldest open bin one at a time,
+and returns to 0 in the cycle after that bin closes, when the next open bin
+becomes the oldest. A bin opens when the combiner takes its header, and
+``read_all`` falls in the next cycle. The noise pass never opens a bin. Between
+two jobs the sequencer waits for ``read_all``. After the last write of a
+bin the sequencer sends the bin end with the OR of the bin's overflow
+flags, forced to 0 when the bin ran with the safe schedule.
+
 A full-code-space bin restarts every running sum with block 0, so its
 header is held like the first header of a job until ``read_all`` is high,
 and ``read_all`` stays low from the cycle after the combiner takes the
@@ -202,13 +210,6 @@ write therefore waits for the whole previous bin. Because results leave at
 one a cycle, the last frame's writes are taken at half the FFT rate, and
 this costs about ``N/4`` cycles per bin, one frame time against ``2B`` or
 ``3B`` frames.
-``read_count`` counts the phases read of the oldest open bin one at a time,
-and returns to 0 in the cycle after that bin closes, when the next open bin
-becomes the oldest. A bin opens when the combiner takes its header, and
-``read_all`` falls in the next cycle. The noise pass never opens a bin. Between
-two jobs the sequencer waits for ``read_all``. After the last write of a
-bin the sequencer sends the bin end with the OR of the bin's overflow
-flags, forced to 0 when the bin ran with the safe schedule.
 
 4.5 Kill
 --------
