@@ -6,30 +6,30 @@ module sbk_comb_full
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int WR_PORTS = 2,
-  localparam int WORD_W   = 2 * MANT_W
+    localparam int WR_PORTS = 2,
+    localparam int WORD_W   = 2 * MANT_W
 ) (
   input logic clk,
   input logic rst_n,
 
   // bin header, full-code-space bins only
-  input  logic           hdr_valid,
-  input  sbk_tag_t       hdr_tag,
-  input  logic [K_W-1:0] hdr_k,
-  input  logic [K_W-1:0] hdr_blocks,
-  input  logic           hdr_both,
-  output logic           hdr_ready,
-  output logic         open,            // a bin takes writes and is not read out
+  input  logic               hdr_valid,
+  input  sbk_tag_t           hdr_tag,
+  input  logic     [K_W-1:0] hdr_k,
+  input  logic     [K_W-1:0] hdr_blocks,
+  input  logic               hdr_both,
+  output logic               hdr_ready,
+  output logic               open,        // a bin takes writes and is not read out
 
   // plane writes of the bin
-  input  logic      [WR_PORTS-1:0]   wr_valid,
-  input  logic      [ PHASE_W-2:0]   wr_lag,        // lane 0, lane 2 adds N_P / 2
-  input  sbk_cplx_t [WR_PORTS-1:0]   wr_data,
-  input  logic                       wr_final,
-  input  logic      [   EXP_W-1:0]   wr_exponent,
-  input  logic                       wr_odd,        // odd block
-  input  logic                       wr_first,
-  output logic                       wr_ready,
+  input  logic      [WR_PORTS-1:0] wr_valid,
+  input  logic      [ PHASE_W-2:0] wr_lag,       // lane 0, lane 2 adds N_P / 2
+  input  sbk_cplx_t [WR_PORTS-1:0] wr_data,
+  input  logic                     wr_final,
+  input  logic      [   EXP_W-1:0] wr_exponent,
+  input  logic                     wr_odd,       // odd block
+  input  logic                     wr_first,
+  output logic                     wr_ready,
 
   // plane RAM access
   output logic      [PLANES-1:0]                full_en,
@@ -78,20 +78,20 @@ module sbk_comb_full
   end
 
   typedef struct packed {
-    logic                 first;    // the bin's first term
-    logic [ALIGN_W-1:0]   shift0;   // pending block alignment
-    logic [ALIGN_W-1:0]   shift1;   // new block alignment
-    logic [X_W-1:0]       rescale;  // d
-    logic [DROP_W-1:0]    drop;     // c - 1
-    logic [X_W-1:0]       exponent; // X after the frame
+    logic               first;     // the bin's first term
+    logic [ALIGN_W-1:0] shift0;    // pending block alignment
+    logic [ALIGN_W-1:0] shift1;    // new block alignment
+    logic [X_W-1:0]     rescale;   // d
+    logic [DROP_W-1:0]  drop;      // c - 1
+    logic [X_W-1:0]     exponent;  // X after the frame
   } frame_param_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic                   emit;     // last frame, results instead of sums
-    logic                   parity;   // frame parameter slot
-    logic [QUARTER_W-1:0]   quarter;
-    logic [WIN_IDX_W-1:0]   addr;
+    logic                 valid;
+    logic                 emit;     // last frame, results instead of sums
+    logic                 parity;   // frame parameter slot
+    logic [QUARTER_W-1:0] quarter;
+    logic [WIN_IDX_W-1:0] addr;
   } beat_t;
 
   typedef struct packed {
@@ -103,29 +103,29 @@ module sbk_comb_full
   // Bin state
   // ===========================================================================
 
-  logic                    pair;           // K = 2
-  logic                    started;        // a term has been added
-  logic                    parity;
-  logic [X_W-1:0]          running_exp;
-  logic [EXP_W-1:0]        pending_exp;
-  logic [COUNT_W-1:0]      hypotheses;
-  logic [COUNT_W-1:0]      accesses;
-  logic [NP_COUNT_W-1:0]   emitted;
-  logic                    kill_hit;
-  logic                    hdr_fire;
-  logic                    hdr_killed;
-  logic                    wr_fire;
-  logic                    adding;
-  logic                    pending_write;
-  logic [QUARTER_W-1:0]    in_quarter;
-  logic [WIN_IDX_W-1:0]    in_addr;
-  logic                    write_conflict;
-  logic                    credit_ok;
-  logic                    end_fire;
-  logic                    flush;
+  logic                  pair;  // K = 2
+  logic                  started;  // a term has been added
+  logic                  parity;
+  logic [       X_W-1:0] running_exp;
+  logic [     EXP_W-1:0] pending_exp;
+  logic [   COUNT_W-1:0] hypotheses;
+  logic [   COUNT_W-1:0] accesses;
+  logic [NP_COUNT_W-1:0] emitted;
+  logic                  kill_hit;
+  logic                  hdr_fire;
+  logic                  hdr_killed;
+  logic                  wr_fire;
+  logic                  adding;
+  logic                  pending_write;
+  logic [ QUARTER_W-1:0] in_quarter;
+  logic [ WIN_IDX_W-1:0] in_addr;
+  logic                  write_conflict;
+  logic                  credit_ok;
+  logic                  end_fire;
+  logic                  flush;
 
   assign hdr_ready = rst_n && !open;
-  assign hdr_fire  = hdr_valid && hdr_ready;
+  assign hdr_fire = hdr_valid && hdr_ready;
 
   assign kill_hit = open && kill_valid && (kill_tag.ctx == tag.ctx) && (kill_tag.job == tag.job)
                  && (kill_whole_job || kill_tag.noise || (tag.bin >= kill_tag.bin));
@@ -145,11 +145,11 @@ module sbk_comb_full
   // operand, and every one of the N_P lags is a phase.
   always_ff @(posedge clk) begin
     if (hdr_fire) begin
-      tag        <= hdr_tag;
-      pair       <= hdr_k == K_W'(2);
+      tag <= hdr_tag;
+      pair <= hdr_k == K_W'(2);
       hypotheses <= ((hdr_k == K_W'(2)) ? COUNT_W'(hdr_blocks >> 1) : COUNT_W'(hdr_blocks))
                     << LOG2_NP;
-      accesses   <= (hdr_both ? COUNT_W'(hdr_blocks) << 1 : COUNT_W'(hdr_blocks)) << LOG2_NP;
+      accesses <= (hdr_both ? COUNT_W'(hdr_blocks) << 1 : COUNT_W'(hdr_blocks)) << LOG2_NP;
     end
   end
 
@@ -166,7 +166,7 @@ module sbk_comb_full
   assign wr_fire       = open && wr_ready && (wr_valid != '0);
   assign pending_write = wr_fire && !adding;
 
-  beat_t [     WB_STAGE:1] beat;
+  beat_t [       WB_STAGE:1] beat;
   beat_t [FLOAT_LATENCY-1:0] float_beat;
   logic  [        QUEUE_W:0] reserved;
 
@@ -186,21 +186,21 @@ module sbk_comb_full
   // Frame parameters
   // ===========================================================================
 
-  frame_param_t [1:0] param;
-  logic               param_start;
-  logic               p1_valid;
-  logic               p1_first;
-  logic               p1_parity;
-  logic [EXP_W-1:0]   p1_exp;
-  logic               p2_valid;
-  logic               p2_first;
-  logic               p2_parity;
-  logic [X_W-1:0]     p2_term_exp;
-  logic [X_W-1:0]     p2_target;
-  logic               p3_valid;
-  logic               p3_parity;
-  logic [X_W-1:0]     p3_term_exp;
-  logic [X_W-1:0]     p3_exp;
+  frame_param_t [      1:0] param;
+  logic                     param_start;
+  logic                     p1_valid;
+  logic                     p1_first;
+  logic                     p1_parity;
+  logic         [EXP_W-1:0] p1_exp;
+  logic                     p2_valid;
+  logic                     p2_first;
+  logic                     p2_parity;
+  logic         [  X_W-1:0] p2_term_exp;
+  logic         [  X_W-1:0] p2_target;
+  logic                     p3_valid;
+  logic                     p3_parity;
+  logic         [  X_W-1:0] p3_term_exp;
+  logic         [  X_W-1:0] p3_exp;
 
   assign param_start = wr_fire && wr_first && adding;
 
@@ -313,12 +313,11 @@ module sbk_comb_full
   // Lanes
   // ===========================================================================
 
-  logic        [WR_PORTS-1:0][SUM_W-1:0] lane_sum;
-  logic        [WR_PORTS-1:0][STAT_W-1:0] lane_stat;
-  logic signed [EXP_BASE_W-1:0]          emit_base;
+  logic        [  WR_PORTS-1:0][ SUM_W-1:0] lane_sum;
+  logic        [  WR_PORTS-1:0][STAT_W-1:0] lane_stat;
+  logic signed [EXP_BASE_W-1:0]             emit_base;
 
-  assign emit_base = EXP_BASE_W'(param[beat[WB_STAGE].parity].exponent)
-                   + EXP_BASE_W'(FLOAT_OFFSET);
+  assign emit_base = EXP_BASE_W'(param[beat[WB_STAGE].parity].exponent) + EXP_BASE_W'(FLOAT_OFFSET);
 
   for (genvar l = 0; l < WR_PORTS; l++) begin : g_lane
     sbk_comb_full_lane u_lane (
@@ -336,7 +335,7 @@ module sbk_comb_full
     );
 
     sbk_comb_float #(
-      .WIDTH(SUM_W)
+        .WIDTH(SUM_W)
     ) u_float (
       .clk     (clk),
       .value   (lane_sum[l]),
@@ -382,14 +381,14 @@ module sbk_comb_full
 
   // Room for every result in flight is reserved when its beat is accepted.
   queue_entry_t [RESULT_DEPTH-1:0] queue;
-  logic         [    QUEUE_W-1:0] queue_wr;
-  logic         [    QUEUE_W-1:0] queue_rd;
-  logic         [      QUEUE_W:0] queue_count;
-  logic                           queue_push;
-  logic                           queue_pop;
-  logic                           out_free;
-  logic                           emit_done;
-  logic                           end_send;
+  logic         [     QUEUE_W-1:0] queue_wr;
+  logic         [     QUEUE_W-1:0] queue_rd;
+  logic         [       QUEUE_W:0] queue_count;
+  logic                            queue_push;
+  logic                            queue_pop;
+  logic                            out_free;
+  logic                            emit_done;
+  logic                            end_send;
 
   assign queue_push = float_beat[FLOAT_LATENCY-1].valid && float_beat[FLOAT_LATENCY-1].emit;
   assign out_free   = !result_valid || result_ready;
@@ -417,7 +416,7 @@ module sbk_comb_full
   always_ff @(posedge clk) begin
     if (queue_push) begin
       for (int l = 0; l < WR_PORTS; l++) begin
-        queue[queue_wr+QUEUE_W'(l)].stat  <= lane_stat[l];
+        queue[queue_wr+QUEUE_W'(l)].stat <= lane_stat[l];
         queue[queue_wr+QUEUE_W'(l)].phase <= {
           1'(l), float_beat[FLOAT_LATENCY-1].quarter, float_beat[FLOAT_LATENCY-1].addr
         };

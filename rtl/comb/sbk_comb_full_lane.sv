@@ -6,10 +6,10 @@ module sbk_comb_full_lane
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int SUM_W   = 36,
-  localparam int X_W     = 8,
-  localparam int ALIGN_W = 5,
-  localparam int DROP_W  = 6
+    localparam int SUM_W   = 36,
+    localparam int X_W     = 8,
+    localparam int ALIGN_W = 5,
+    localparam int DROP_W  = 6
 ) (
   input logic clk,
 
@@ -18,11 +18,11 @@ module sbk_comb_full_lane
   input logic      pair,
 
   // frame parameters, each taken in the stage that uses it
-  input logic               first,      // stage 4
-  input logic [ALIGN_W-1:0] shift0,     // stage 3
-  input logic [ALIGN_W-1:0] shift1,     // stage 3
-  input logic [    X_W-1:0] rescale,    // stage 4
-  input logic [ DROP_W-1:0] drop,       // stage 13
+  input logic               first,    // stage 4
+  input logic [ALIGN_W-1:0] shift0,   // stage 3
+  input logic [ALIGN_W-1:0] shift1,   // stage 3
+  input logic [    X_W-1:0] rescale,  // stage 4
+  input logic [ DROP_W-1:0] drop,     // stage 13
 
   // plane words, valid in stage 2
   input logic      [SUM_W-1:0] old_sum,
@@ -32,14 +32,14 @@ module sbk_comb_full_lane
   output logic [SUM_W-1:0] sum
 );
 
-  localparam int WIDE_W    = SUM_W + 1;
-  localparam int INC_W     = 19;
-  localparam int V_W       = 40;
-  localparam int CMP_W     = 24;
-  localparam int TERM_W    = 32;
-  localparam int LOW_W     = 18;
-  localparam int ALIGN_ADD_W   = MANT_W + 2;
-  localparam int HOLD      = 8;               // stage 7 to stage 15
+  localparam int WIDE_W = SUM_W + 1;
+  localparam int INC_W = 19;
+  localparam int V_W = 40;
+  localparam int CMP_W = 24;
+  localparam int TERM_W = 32;
+  localparam int LOW_W = 18;
+  localparam int ALIGN_ADD_W = MANT_W + 2;
+  localparam int HOLD = 8;  // stage 7 to stage 15
   localparam int SHIFT_CAP = SUM_W;
 
   function automatic logic signed [MANT_W-1:0] align(input logic signed [MANT_W-1:0] value,
@@ -54,16 +54,16 @@ module sbk_comb_full_lane
   // Operands
   // ===========================================================================
 
-  sbk_cplx_t            new_1;
-  sbk_cplx_t            new_2;
-  sbk_cplx_t            new_3;
-  sbk_cplx_t            pending_3;
-  logic     [SUM_W-1:0] old_3;
-  sbk_cplx_t            first_4;
-  sbk_cplx_t            second_4;
-  logic     [SUM_W-1:0] old_4;
-  sbk_comb_sum_t        plus_5;
-  sbk_comb_sum_t        minus_5;
+  sbk_cplx_t                 new_1;
+  sbk_cplx_t                 new_2;
+  sbk_cplx_t                 new_3;
+  sbk_cplx_t                 pending_3;
+  logic          [SUM_W-1:0] old_3;
+  sbk_cplx_t                 first_4;
+  sbk_cplx_t                 second_4;
+  logic          [SUM_W-1:0] old_4;
+  sbk_comb_sum_t             plus_5;
+  sbk_comb_sum_t             minus_5;
 
   always_ff @(posedge clk) begin
     new_1     <= wr_data;
@@ -100,10 +100,10 @@ module sbk_comb_full_lane
 
   // (M + 2^(d-1)) >> d is formed as ((M >> (d-1)) + 1) >> 1, and d = 0 as
   // (2M + 1) >> 1, so every case takes the same increment.
-  logic [ WIDE_W-1:0] wide_5;
-  logic [    INC_W:0] low_6;
+  logic [    WIDE_W-1:0] wide_5;
+  logic [       INC_W:0] low_6;
   logic [WIDE_W-1:INC_W] high_6;
-  logic [  SUM_W-1:0] rescaled_7;
+  logic [     SUM_W-1:0] rescaled_7;
 
   always_ff @(posedge clk) begin
     if (first || (rescale >= X_W'(SHIFT_CAP))) begin
@@ -186,10 +186,10 @@ module sbk_comb_full_lane
   // Sum
   // ===========================================================================
 
-  logic [   LOW_W:0]      low_16;
-  logic [SUM_W-1:LOW_W]   high_16;
-  logic [SUM_W-1:LOW_W]   term_high_16;
-  logic [  SUM_W-1:0]     sum_17;
+  logic [      LOW_W:0] low_16;
+  logic [SUM_W-1:LOW_W] high_16;
+  logic [SUM_W-1:LOW_W] term_high_16;
+  logic [    SUM_W-1:0] sum_17;
 
   always_ff @(posedge clk) begin
     low_16       <= (LOW_W + 1)'(hold[HOLD-1][LOW_W-1:0]) + (LOW_W + 1)'(term_15[LOW_W-1:0]);

@@ -6,8 +6,8 @@ module sbk_comb_planes
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int WR_PORTS = 2,
-  localparam int WORD_W   = 2 * MANT_W
+    localparam int WR_PORTS = 2,
+    localparam int WORD_W   = 2 * MANT_W
 ) (
   input logic clk,
 
@@ -72,12 +72,12 @@ module sbk_comb_planes
         .WIDTH(WORD_W),
         .DEPTH(W_MAX)
     ) u_ram (
-        .clk  (clk),
-        .en   (enable),
-        .we   (write_enable),
-        .addr (addr),
-        .wdata(wdata),
-        .rdata(word)
+      .clk  (clk),
+      .en   (enable),
+      .we   (write_enable),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(word)
     );
 
     assign rd_data[p] = word;

@@ -165,8 +165,9 @@ module sbk_xmul_interlock
   // because read_all stays low once this bin is open. Every full-code-space
   // header waits in the same way.
   assign hdr_taken = hdr_valid && hdr_ready;
-  assign hdr_withdrawn = hdr_pending && !hdr_ready && kill.valid
-                      && kill_hits(kill.tag, kill.whole_job, hdr_tag);
+  assign hdr_withdrawn = hdr_pending && !hdr_ready && kill.valid && kill_hits(
+      kill.tag, kill.whole_job, hdr_tag
+  );
   assign hdr_first_of_job = !taken_valid || hdr_tag.noise || taken_noise || hdr_full
                          || (hdr_tag.ctx != taken_ctx) || (hdr_tag.job != taken_job);
   assign hdr_valid = hdr_pending && (!hdr_first_of_job || hdr_released);

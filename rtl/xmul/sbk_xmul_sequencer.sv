@@ -137,12 +137,12 @@ module sbk_xmul_sequencer
     ahead          = '0;
     commands_unfed = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      is_noise[e]      = entry[e].cmd.tag.noise;
+      is_noise[e] = entry[e].cmd.tag.noise;
       if (is_noise[e]) forward_total[e] = COUNT_W'(1);
       else if (entry[e].cmd.mode == MODE_FULL) forward_total[e] = COUNT_W'(entry[e].cmd.blocks);
       else forward_total[e] = COUNT_W'(entry[e].cmd.k);
-      pending[e]       = entry[e].forwards - entry[e].inverses;
-      unfed[e]         = entry[e].commands - entry[e].forwards;
+      pending[e] = entry[e].forwards - entry[e].inverses;
+      unfed[e]   = entry[e].commands - entry[e].forwards;
       if (entry[e].valid) begin
         ahead          = ahead + (COUNT_W + 1)'(pending[e]);
         commands_unfed = commands_unfed + (COUNT_W + 1)'(unfed[e]);
@@ -248,11 +248,11 @@ module sbk_xmul_sequencer
     logic     [PHASE_W-1:0] chosen_w0;
     logic     [        3:0] chosen_log2_w;
     logic                   slot;
-    slot                    = (pick == PICK_FORWARD) && forward_slot;
-    chosen_tag              = entry[slot].cmd.tag;
-    chosen_safe             = entry[slot].cmd.safe;
-    chosen_parity           = entry[slot].parity;
-    chosen_started          = entry[slot].started;
+    slot           = (pick == PICK_FORWARD) && forward_slot;
+    chosen_tag     = entry[slot].cmd.tag;
+    chosen_safe    = entry[slot].cmd.safe;
+    chosen_parity  = entry[slot].parity;
+    chosen_started = entry[slot].started;
     if (entry[slot].cmd.mode == MODE_FULL) begin
       chosen_w0     = '0;
       chosen_log2_w = 4'(LOG2_NP);

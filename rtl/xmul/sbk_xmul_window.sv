@@ -29,15 +29,15 @@ module sbk_xmul_window
   output logic      [ EXP_W-1:0] spec_exponent,
 
   // plane writes
-  input  logic                             wr_ready,
-  output logic      [1:0]                  wr_valid,
-  output logic      [1:0][PLANE_IDX_W-1:0] wr_plane,
-  output logic      [1:0][    PHASE_W-1:0] wr_index,
-  output sbk_cplx_t [1:0]                  wr_data,
-  output logic      [1:0]                  wr_final,
-  output logic      [EXP_W-1:0]            wr_exponent,
-  output logic      [  K_W-1:0]            wr_block,
-  output logic                             wr_first,
+  input  logic                                   wr_ready,
+  output logic      [      1:0]                  wr_valid,
+  output logic      [      1:0][PLANE_IDX_W-1:0] wr_plane,
+  output logic      [      1:0][    PHASE_W-1:0] wr_index,
+  output sbk_cplx_t [      1:0]                  wr_data,
+  output logic      [      1:0]                  wr_final,
+  output logic      [EXP_W-1:0]                  wr_exponent,
+  output logic      [  K_W-1:0]                  wr_block,
+  output logic                                   wr_first,
 
   // interlock
   input  logic                 hdr_pending,
