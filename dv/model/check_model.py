@@ -615,8 +615,6 @@ def check_job(driver, checker, rng, n0, w0):
     bins = 3
     log2_w = 8
     cn0 = 45.0
-    fs = 20.46e6
-    sigma = 4.0
     start = 2
     offset = 13
     nav = [1, 1, -1, 1]
@@ -629,35 +627,21 @@ def check_job(driver, checker, rng, n0, w0):
 
     # rate and carrier words
     rate = 20460 << 16
-    rho = rate / 2.0 ** 30
     df = (1 << 32) // (2 * k_blocks * np_len)
     f0 = 123457
     carrier = f0 + df
 
     # tiered signal in Gaussian noise, 4-bit codes
-    count = int(start + (k_blocks + 2) * np_len * rho) + 8
-    index = np.arange(count)
-    t_out = (index - start) / rho
-    chip_time = (t_out - n0) * 10230.0 / np_len
-    period = np.floor(chip_time / 10230.0).astype(np.int64)
-    chip = np.floor(chip_time).astype(np.int64) % 10230
-    symbol = (period + offset) // 10
-    nav_bit = np.array(nav)[symbol]
-    data = data_primary[chip] * np.array(data_secondary)[(period + offset) % 10] * nav_bit
-    pilot = pilot_primary[chip] * np.array(pilot_secondary)[(period + offset) % 20]
-    amplitude = np.sqrt(10 ** (cn0 / 10) * 2 * sigma ** 2 / fs / 2)
-    phase = 2 * np.pi * t_out * carrier / 2.0 ** 32 + 0.7
-    signal = amplitude * (data + 1j * pilot) * np.exp(1j * phase)
-    noisy = signal + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
-    code_i = np.clip(np.round((noisy.real + 15) / 2), 0, 15).astype(int)
-    code_q = np.clip(np.round((noisy.imag + 15) / 2), 0, 15).astype(int)
+    codes = [(data_primary, data_secondary), (pilot_primary, pilot_secondary)]
+    snapshot = tiered_snapshot(rng, codes, n0, offset, nav, cn0, carrier, rate, k_blocks + 1, start)
+    count = len(snapshot)
 
     lines = [f"init {log2_n}"]
     for s, words in enumerate([code_words(data_primary, data_secondary),
                                code_words(pilot_primary, pilot_secondary),
                                code_words(noise_primary, [1])]):
         lines += [f"code {s} {w} {v}" for w, v in enumerate(words)]
-    lines += [f"snap {i} {(q << 4) | c}" for i, (c, q) in enumerate(zip(code_i, code_q))]
+    lines += [f"snap {i} {v}" for i, v in enumerate(snapshot)]
     desc = [0] * 16
     desc[0] = 0 | (k_blocks << 4) | (log2_w << 9) | (bins << 16)
     desc[1] = 0 | (1 << 4) | (2 << 8)
