@@ -51,7 +51,12 @@ module sbk_comb_checker
   input logic                                  read_valid,
   input logic                                  plane_fire,
   input logic                                  emit_phase,
-  input logic                                  emit_end
+  input logic                                  emit_end,
+
+  // stage 1 bank
+  input logic                            bank_valid,
+  input sbk_mode_e                       bank_mode,
+  input sbk_comb_lane_t [ACC_LANES-1:0]  bank_lanes
 );
 
   logic                                  result_fire;
@@ -256,6 +261,132 @@ module sbk_comb_checker
   )
   else $error("sbk_comb: result chosen for a killed bin");
 
+  // ===========================================================================
+  // Mode limits and combination words
+  // ===========================================================================
+
+  localparam int TABLE_K_MAX = 2 * TABLE_BLOCKS;
+
+  sbk_mode_e                            ctx_mode [CONTEXTS];
+  int                                   ctx_k    [CONTEXTS];
+  int                                   ctx_nd   [CONTEXTS];
+  int                                   ctx_np   [CONTEXTS];
+  logic                                 hdr_in_limits;
+  logic                                 comb_in_range;
+  logic                                 count_matches;
+  int                                   shown_q;
+  int                                   shown_k;
+  int                                   shown_nd;
+  int                                   shown_np;
+  longint                               phase_hypotheses;
+  logic                                 bank_table_clean;
+
+  always_ff @(posedge clk) begin
+    if (hdr_fire) begin
+      ctx_mode[hdr_ctx] <= hdr.mode;
+      ctx_k[hdr_ctx]    <= int'(hdr.k);
+      ctx_nd[hdr_ctx]   <= int'(hdr.data_len);
+      ctx_np[hdr_ctx]   <= int'(hdr.pilot_len);
+    end
+  end
+
+  // The noise pass and the full-code-space mode have limits of their own.
+  always_comb begin
+    hdr_in_limits = 1'b1;
+    if (!hdr.tag.noise) begin
+      case (hdr.mode)
+        MODE_DUAL: begin
+          hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= HALF_PLANES) && (hdr.k <= hdr.data_len)
+                       && (hdr.data_len != 0) && (int'(hdr.pilot_len) % int'(hdr.data_len) == 0);
+        end
+        MODE_PILOT:      hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= K_MAX);
+        MODE_DATA:       hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= K_MAX) && (hdr.k <= hdr.data_len);
+        MODE_EXHAUSTIVE: hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= TABLE_K_MAX);
+        default:         hdr_in_limits = (hdr.mode == MODE_FULL);
+      endcase
+    end
+  end
+
+  assert_mode_limits :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_valid |-> hdr_in_limits)
+  else $error("sbk_comb: bin header outside the limits of its mode");
+
+  assign shown_k  = ctx_k[shown_ctx];
+  assign shown_nd = ctx_nd[shown_ctx];
+  assign shown_np = ctx_np[shown_ctx];
+  assign shown_q  = int'(result.combination[ALIGN_Q_W-1:0]);
+
+  // Fields that the mode does not name are zero.
+  always_comb begin
+    case (ctx_mode[shown_ctx])
+      MODE_DUAL: begin
+        comb_in_range = (shown_q < shown_np) && (result.combination[COMB_W-1:ALIGN_Q_W+2] == '0)
+                     && ((result.combination[ALIGN_Q_W] == result.combination[ALIGN_Q_W+1])
+                         || ((shown_nd != 0) && ((shown_q % shown_nd) + shown_k - 1 >= shown_nd)));
+      end
+      MODE_DATA: begin
+        comb_in_range = (shown_q < shown_nd) && (result.combination[COMB_W-1:ALIGN_Q_W+2] == '0)
+                     && !result.combination[ALIGN_Q_W]
+                     && (!result.combination[ALIGN_Q_W+1] || (shown_q + shown_k - 1 >= shown_nd));
+      end
+      MODE_EXHAUSTIVE: comb_in_range = (result.combination < (COMB_W'(1) << (shown_k - 1)));
+      default:         comb_in_range = (result.combination < COMB_W'(shown_np));
+    endcase
+  end
+
+  assert_combination_range :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_fire |-> comb_in_range)
+  else $error("sbk_comb: combination word outside the hypotheses of its mode");
+
+  // hypotheses per phase from the counts of the datapath specification
+  always_comb begin
+    case (ctx_mode[shown_ctx])
+      MODE_DUAL: begin
+        phase_hypotheses = (shown_nd == 0) ? 0
+                         : 2 * longint'(shown_np / shown_nd) * longint'(shown_nd + shown_k - 1);
+      end
+      MODE_DATA:       phase_hypotheses = longint'(shown_nd + shown_k - 1);
+      MODE_EXHAUSTIVE: phase_hypotheses = longint'(1) << (shown_k - 1);
+      default:         phase_hypotheses = longint'(shown_np);
+    endcase
+    count_matches = (longint'(result.hypotheses)
+                  == (phase_hypotheses << ctx_log2_w[shown_ctx]));
+  end
+
+  assert_hypothesis_count :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    result_fire && (result.kind == RESULT_BIN_END) && !result.tag.noise |-> count_matches
+  )
+  else $error("sbk_comb: bin hypothesis count differs from the mode's formula");
+
+  // Exhaustive tables sit in the first sums, and no lane wraps.
+  always_comb begin
+    bank_table_clean = 1'b1;
+    for (int l = 0; l < ACC_LANES; l++) begin
+      if ((bank_lanes[l].second != '0) || bank_lanes[l].crossing) bank_table_clean = 1'b0;
+    end
+  end
+
+  assert_table_bank :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    bank_valid && (bank_mode == MODE_EXHAUSTIVE) |-> bank_table_clean
+  )
+  else $error("sbk_comb: exhaustive bank with a second sum or a crossing");
+
+  cover_exhaustive_ten :
+  cover property (
+    @(posedge clk) disable iff (!rst_n)
+    phase_fire && (ctx_mode[shown_ctx] == MODE_EXHAUSTIVE) && (shown_k == TABLE_K_MAX)
+  );
+
+  cover_data_crossing :
+  cover property (
+    @(posedge clk) disable iff (!rst_n)
+    phase_fire && (ctx_mode[shown_ctx] == MODE_DATA) && result.combination[ALIGN_Q_W+1]
+  );
+
   cover_bin_end :
   cover property (@(posedge clk) disable iff (!rst_n) result_fire && result.kind == RESULT_BIN_END);
 
@@ -308,6 +439,9 @@ bind sbk_comb sbk_comb_checker u_comb_checker (
   .read_valid        (u_control.read_valid),
   .plane_fire        (u_control.plane_fire),
   .emit_phase        (u_control.emit_phase),
-  .emit_end          (u_control.emit_end)
+  .emit_end          (u_control.emit_end),
+  .bank_valid        (bank_valid),
+  .bank_mode         (bank_mode),
+  .bank_lanes        (bank_lanes)
 );
 // verilog_format: on
