@@ -82,6 +82,14 @@ class sbk_test_runner;
       "cold_start":      test_cold_start();
       "full_space_long": test_full_space_long();
       "full_space_joined": test_full_space_joined();
+      "regs_map":        test_regs_map();
+      "regs_rings":      test_regs_rings();
+      "regs_ring_error": test_regs_ring_error();
+      "sched_shares":    test_sched_shares();
+      "sched_priority":  test_sched_priority();
+      "sched_abort":     test_sched_abort();
+      "sched_timeout":   test_sched_timeout();
+      "sched_partition": test_sched_partition();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -94,7 +102,8 @@ class sbk_test_runner;
     if (env.sb.outstanding() != 0)
       `SBK_ERROR(("%s: %0d accepted jobs never produced a record", name, env.sb.outstanding()));
     if (sbk_hub::records.size() != 0)
-      `SBK_ERROR(("%s: %0d records were not expected", name, sbk_hub::records.size()));
+      `SBK_ERROR(("%s: %0d records on record_bus were never read from a ring", name, sbk_hub::records.size()));
+    env.rings.check_drained(name);
     if (checks == 0)
       `SBK_ERROR(("%s: the test checked nothing", name));
     if (sbk_hub::errors != 0 || env.sb.mismatches != 0 || env.sb.truth_failures != 0)
@@ -671,11 +680,17 @@ class sbk_test_runner;
     if (value !== ID_VALUE) `SBK_ERROR(("ID reads 0x%08h after a core reset", value));
     env.apb.read_ok(REG_IRQ_ENABLE, value);
     if (value !== 32'h0) `SBK_ERROR(("IRQ_ENABLE reads 0x%08h after a core reset, expected 0", value));
+    env.apb.read_ok(REG_IRQ_STATUS, value);
+    if (value !== 32'h0) `SBK_ERROR(("IRQ_STATUS reads 0x%08h after a core reset, expected 0", value));
     for (int c = 0; c < CTX; c++) begin
       env.apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(c) + CTX_RECORD_COUNT, value);
       if (value !== 32'h0) `SBK_ERROR(("ctx %0d RECORD_COUNT %0d after a core reset", c, value));
+      env.apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(c) + CTX_RING_HEAD, value);
+      if (value !== 32'h0) `SBK_ERROR(("ctx %0d RING_HEAD %0d after a core reset", c, value));
+      env.apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(c) + CTX_QUEUE, value);
+      if (value !== 32'h0) `SBK_ERROR(("ctx %0d QUEUE 0x%08h after a core reset", c, value));
     end
-    env.apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+    env.software_setup();
     checks++;
   endtask
 
@@ -753,7 +768,7 @@ class sbk_test_runner;
     job.truth.valid = 1'b0;
 
     // one fault at a time, in the order of the status table
-    cfg = good.copy(); cfg.mode = 3'd2;                             refuse(0, cfg, SUBMIT_BAD_MODE);
+    cfg = good.copy(); cfg.mode = 3'd5;                             refuse(0, cfg, SUBMIT_BAD_MODE);
     cfg = good.copy(); cfg.mode = 3'd7;                             refuse(0, cfg, SUBMIT_BAD_MODE);
     cfg = good.copy(); cfg.k = 5'd0;                                refuse(0, cfg, SUBMIT_BAD_K);
     cfg = good.copy(); cfg.k = 5'd11;                               refuse(0, cfg, SUBMIT_BAD_K);
@@ -772,7 +787,7 @@ class sbk_test_runner;
     refuse(0, cfg, SUBMIT_BAD_RATE);
 
     // the first failing check is reported
-    cfg = good.copy(); cfg.mode = 3'd3; cfg.k = 5'd0; cfg.bin_count = 0; refuse(0, cfg, SUBMIT_BAD_MODE);
+    cfg = good.copy(); cfg.mode = 3'd6; cfg.k = 5'd0; cfg.bin_count = 0; refuse(0, cfg, SUBMIT_BAD_MODE);
     cfg = good.copy(); cfg.log2_w = 4'd2; cfg.bin_count = 8'd0;          refuse(0, cfg, SUBMIT_BAD_WINDOW);
 
     // snapshot source
@@ -1218,8 +1233,6 @@ class sbk_test_runner;
     longint unsigned released;
     longint unsigned first_read;
     int              old_bursts;
-    bit [31:0]       unused;
-    bit              error;
 
     if (!offload) $fatal(1, "reset_outstanding runs in the offload build");
     // old bursts return late in the drain window, after the new submission
@@ -1251,7 +1264,7 @@ class sbk_test_runner;
     // a pilot job needs only two sets, so it is queued early in the drain window
     load_set_at_once(SET_L5_PILOT, l5_pilot);
     load_set_at_once(SET_NOISE, noise_code);
-    env.apb.transfer(1'b1, REG_IRQ_ENABLE, 32'hF, unused, error, 1'b1);
+    env.software_setup();
     cfg = new();
     if (!cfg.randomize() with { bin_count == 2; log2_w == LOG2_W_MIN; })
       $fatal(1, "job configuration does not randomize");
@@ -1284,6 +1297,23 @@ class sbk_test_runner;
     checks++;
     env.wait_records(1);
   endtask
-  `include "sbk_tb_tests_modes.svh"
-  `include "sbk_tb_tests_full.svh"
+
+  // ===========================================================================
+  // Register, ring and interrupt tests
+  // ===========================================================================
+
+`include "sbk_tb_tests_regs.svh"
+
+  // ===========================================================================
+  // Scheduler tests
+  // ===========================================================================
+
+`include "sbk_tb_tests_sched.svh"
+
+  // ===========================================================================
+  // Single-channel, exhaustive and full-code-space tests
+  // ===========================================================================
+
+`include "sbk_tb_tests_modes.svh"
+`include "sbk_tb_tests_full.svh"
 endclass
