@@ -373,7 +373,7 @@
         job.snapshot   = new[cfg.snapshot_needed()];
         foreach (job.snapshot[i]) job.snapshot[i] = signal.sample(i);
         job.number = trial;
-        env.sb.predict(job);
+        env.sb.predict(job, job.got);
         record = job.expected;
       end
 

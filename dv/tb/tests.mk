@@ -69,11 +69,6 @@ $(eval $(call top_test,full_space_joined,rx,full_space_joined,49,SBK_LAYOUT_SIZE
 # slot command, so these jobs are refused with BAD_MODE.
 KNOWN_FAILING += top_ax_full_space_long top_rx_full_space_joined
 
-# The scheduler refuses modes 2 to 4 with BAD_MODE, so these jobs never run on
-# the engine.
-KNOWN_FAILING += top_ax_e5a_data top_ax_e5b_data top_ax_exhaustive top_ax_full_space_short
-KNOWN_FAILING += top_ax_cold_start_short
-
 
 # =============================================================================
 # Acceptance tests at full size, with SBK_ACCEPTANCE=1
@@ -90,5 +85,4 @@ $(eval $(call top_test,code_slip_full,ax,code_slip,34,))
 $(eval $(call top_test,dual_short_full,rx,dual_short,35,))
 $(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=1 +SBK_ENGINE_TRIALS=1))
 $(eval $(call top_test,cold_start_model,ax,cold_start,52,,+SBK_TRIALS=100 +SBK_ENGINE_TRIALS=0))
-KNOWN_FAILING += top_ax_cold_start_engine
 endif
