@@ -196,6 +196,11 @@ the suite yet.
    code space, 95 % of seeded trials, misses         top_ax_cold_start_engine
    printed                                           and top_ax_cold_start_model
                                                      (acceptance)
+   Equivalent hypotheses tie and report the lowest   top_ax_tie_rule
+   index, pilot and dual mode, K = 1 included
+   Signal recovered on a random 100-chip pilot code  top_ax_e5a_pilot_s41 to
+                                                     _s50, top_ax_e5a_pilot
+                                                     (known issue at seed 24)
    Noise code unlike the job codes                   top_ax_dual_short
    Data secondary-code boundary inside the K-block   top_ax_sec_boundary
    Code-Doppler slip of one sample over ten periods  top_ax_code_slip
