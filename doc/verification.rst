@@ -245,9 +245,9 @@ miss is printed with the seed, the trial, the injected phase and bin, the
 statistic at that cell and the statistic that it lost to. The test fails
 below 95 % of its trials.
 
-A full-size trial is about 10 million core cycles on the engine, so the
-acceptance run splits the work. ``top_ax_cold_start_engine`` runs one trial
-on the engine and compares its record with the model bit for bit.
+A full-size trial is about 10.6 million core cycles on the engine, so the
+acceptance run splits the work. ``top_ax_cold_start_engine`` runs four
+trials on the engine and compares each record with the model bit for bit.
 ``top_ax_cold_start_model`` runs 100 seeded trials on the model alone, which
 stands for the engine only while the engine test passes on the same
 configuration. ``top_ax_cold_start_short`` runs the same test at the layout

@@ -91,7 +91,7 @@ Each figure names the make target that measured it.
 | Bin interval at the layout size, K = 10             | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | 35,000 cycles (the full-size target scaled by N) |
 | Combiner cycles per phase, dual L5, K = 10          | `make test` (`comb_rate_s4`) | 10.00 | 12 |
 | Hypotheses per phase, dual L5, K = 10               | `make test` (`comb_*`, `model_numpy`) | 76 | 76 |
-| Accesses per phase, L5 pilot, K = 20                | `make test` (`model_numpy`, `comb_*`) | 180 | 180 |
+| Accesses per phase, L5 pilot, K = 20                | `make test` (`model_numpy`, `comb_*`, `top_ax_l5_pilot_k20`) | 180 | 180 |
 | Line and branch coverage of the RTL after exclusions, measured before the last changes to the combiner's squares, the APB read path and the peak unit's job end | `make coverage` | 99.5 % lines, 97.8 % branches | 90 % |
 | Mutants: 29 one-line RTL faults | `make mutants` | 23 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles) | `make test` (`formal_*`) | all pass | all pass |
@@ -127,10 +127,9 @@ Simulation uses the project's own behavioural models of the macros in
 | Item | Reason |
 |------|--------|
 | Test `top_ax_e5a_pilot` fails | At seed 24 pilot alignment 53 wins at the injected phase and bin instead of 77. Their K = 8 windows differ in one chip up to sign, so they are not equivalent, and noise of 4.5 sigma in that block decides it. Such a swap has a probability of 1.3e-4 for this job (`dv/tb/README.rst`). The record matches the model |
-| Exhaustive, data and full-code-space combiner modes | Not built yet, so descriptors with these modes are refused |
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
-| Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
+| Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate) | Not built yet |
 | Timing at 600 MHz | `make synth` meets the clock on the layout estimate in the receiver build (+20 ps) and misses it by 15 ps in the offload build. The netlist slack before buffering and sizing is negative in the FFT, sequencer, wipe, scheduler, peak unit and combiner, down to -152 ps (`doc/implementation.rst`) |
 | Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
 | `make coverage` fails | In its last run nine cover points were never hit, among them two bins open in the combiner at once, dual mode beyond K = 10 (not a legal setting, so the bin must become an ignored one) and pilot mode at K = 10. The target is not yet part of CI, because its Verilator builds take 10 to 20 minutes |
