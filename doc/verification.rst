@@ -196,6 +196,11 @@ the suite yet.
    code space, 95 % of seeded trials, misses         top_ax_cold_start_engine
    printed                                           and top_ax_cold_start_model
                                                      (acceptance)
+   Equivalent hypotheses tie and report the lowest   top_ax_tie_rule
+   index, pilot and dual mode, K = 1 included
+   Signal recovered on a random 100-chip pilot code  top_ax_e5a_pilot_s41 to
+                                                     _s50, top_ax_e5a_pilot
+                                                     (known issue at seed 24)
    Noise code unlike the job codes                   top_ax_dual_short
    Data secondary-code boundary inside the K-block   top_ax_sec_boundary
    Code-Doppler slip of one sample over ten periods  top_ax_code_slip
@@ -245,9 +250,9 @@ miss is printed with the seed, the trial, the injected phase and bin, the
 statistic at that cell and the statistic that it lost to. The test fails
 below 95 % of its trials.
 
-A full-size trial is about 10 million core cycles on the engine, so the
-acceptance run splits the work. ``top_ax_cold_start_engine`` runs one trial
-on the engine and compares its record with the model bit for bit.
+A full-size trial is about 10.6 million core cycles on the engine, so the
+acceptance run splits the work. ``top_ax_cold_start_engine`` runs four
+trials on the engine and compares each record with the model bit for bit.
 ``top_ax_cold_start_model`` runs 100 seeded trials on the model alone, which
 stands for the engine only while the engine test passes on the same
 configuration. ``top_ax_cold_start_short`` runs the same test at the layout

@@ -26,6 +26,7 @@ $(eval $(call top_test,axi_error,ax,axi_error,18,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,bin_interval_short,ax,bin_interval,19,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_midjob,ax,reset_midjob,20,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,short_k,ax,short_k,27,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,tie_rule,ax,tie_rule,37,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,dual_short,rx,dual_short,21,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_capture,rx,reset_capture,22,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,joined_capture,rx,joined_capture,26,SBK_LAYOUT_SIZE))
@@ -36,10 +37,26 @@ $(eval $(call top_test,retry_order,ax,retry_order,29,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,exponent_change,ax,exponent_change,36,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_outstanding,ax,reset_outstanding,30,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,rewrite_while_queued_s101,rx,rewrite_while_queued,101,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,regs_map,ax,regs_map,40,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,regs_map,rx,regs_map,41,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,regs_rings,rx,regs_rings,42,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,regs_ring_error,ax,regs_ring_error,43,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_shares,ax,sched_shares,50,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_priority,ax,sched_priority,51,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_abort,ax,sched_abort,52,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_timeout,ax,sched_timeout,53,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,sched_partition,ax,sched_partition,54,SBK_LAYOUT_SIZE))
 
-# Seed 24: noise in one of the eight blocks lets another pilot alignment win
-# at the injected phase and bin, so the combination is not recovered. The
-# record matches the model.
+# The E5a pilot job on further seeds
+E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
+$(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
+
+# Seed 24: pilot alignment 53 wins at the injected phase and bin, where 77
+# was injected. Their K = 8 windows, 10110100 and 01011011, differ in one
+# chip up to sign, so the two are not equivalent and no tie is involved.
+# Noise of 4.5 sigma against the signal in block 3, the differing chip,
+# decides it. At the test's C/N0 such a swap has a probability of 1.3e-4 for
+# this job and about 1e-3 averaged over seeds. The record matches the model.
 KNOWN_FAILING += top_ax_e5a_pilot
 
 # =============================================================================
@@ -58,12 +75,6 @@ $(eval $(call top_test,full_space_joined,rx,full_space_joined,49,SBK_LAYOUT_SIZE
 $(eval $(call top_test,full_space_retry,ax,full_space_retry,50,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 
-# The scheduler refuses modes 2 to 4 with BAD_MODE, and passes neither B nor
-# the both bit in the slot command, so these jobs never run on the engine.
-KNOWN_FAILING += top_ax_e5a_data top_ax_e5b_data top_ax_exhaustive top_ax_full_space_short
-KNOWN_FAILING += top_ax_cold_start_short top_ax_full_space_long top_rx_full_space_joined
-KNOWN_FAILING += top_ax_full_space_retry top_ax_full_space_mixed
-
 
 # =============================================================================
 # Acceptance tests at full size, with SBK_ACCEPTANCE=1
@@ -78,7 +89,6 @@ $(eval $(call top_test,bin_interval,ax,bin_interval,32,))
 $(eval $(call top_test,sec_boundary_full,ax,sec_boundary,33,))
 $(eval $(call top_test,code_slip_full,ax,code_slip,34,))
 $(eval $(call top_test,dual_short_full,rx,dual_short,35,))
-$(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=1 +SBK_ENGINE_TRIALS=1))
+$(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=4 +SBK_ENGINE_TRIALS=4))
 $(eval $(call top_test,cold_start_model,ax,cold_start,52,,+SBK_TRIALS=100 +SBK_ENGINE_TRIALS=0))
-KNOWN_FAILING += top_ax_cold_start_engine
 endif
