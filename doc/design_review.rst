@@ -85,8 +85,10 @@ and the budgets. Its findings and their fixes are listed below.
        target.
      - High
      - Full-code-space K = 1 can sum both channels non-coherently.
-     - Not yet covered. The full-code-space mode and the acceptance runs
-       are not built.
+     - ``top_ax_full_space_long`` and ``top_rx_full_space_joined`` run K = 1
+       on both channels over 20 blocks, ``top_ax_cold_start_short`` runs
+       trials at the layout size, and ``top_ax_cold_start_engine`` and
+       ``top_ax_cold_start_model`` run the trials in ``make acceptance``.
    * - DR-6
      - The noise pass measures the mean of \|R\|^2, which is twice
        sigma_n^2, so a threshold taken from the lead paper unchanged gives a

@@ -66,6 +66,9 @@ The following work in this release and are checked by the tests named in
 - Combiner in dual mode (2H(N_d + K - 1) hypotheses, 76 for L5 at K = 10)
   and pilot mode (subtract-one rewrite, 180 accesses per phase for the L5
   pilot code at K = 20), with two sets of plane exponents.
+- Full-code-space search over all N_P phases, with K = 1 on one or both
+  channels or K = 2 on one channel, and non-coherent float sums of up to
+  20 blocks with a running exponent, kept in the combiner's planes.
 - Threshold from the noise mean, top 8 peaks with neighbour exclusion,
   commit or discard of each bin, one retry of an overflowed bin with the
   safe schedule, and bins committed in index order.
