@@ -219,7 +219,9 @@ the suite yet.
    Joined 22 ms capture and a job on it              top_rx_joined_capture,
                                                      top_rx_full_space_joined
    Full-code-space bins of 20 blocks, both builds    top_ax_full_space_long,
-                                                     top_rx_full_space_joined
+                                                     top_rx_full_space_joined,
+                                                     and their _full runs
+                                                     (acceptance)
    Full-code-space bin killed while open, retried    top_ax_full_space_retry
    Full-code-space bins between windowed bins        top_ax_full_space_mixed
    Peak list, threshold and record against an        peak_s1, peak_s2,

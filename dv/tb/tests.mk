@@ -89,6 +89,8 @@ $(eval $(call top_test,bin_interval,ax,bin_interval,32,))
 $(eval $(call top_test,sec_boundary_full,ax,sec_boundary,33,))
 $(eval $(call top_test,code_slip_full,ax,code_slip,34,))
 $(eval $(call top_test,dual_short_full,rx,dual_short,35,))
+$(eval $(call top_test,full_space_long_full,ax,full_space_long,37,))
+$(eval $(call top_test,full_space_joined_full,rx,full_space_joined,38,))
 $(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=4 +SBK_ENGINE_TRIALS=4))
 $(eval $(call top_test,cold_start_model,ax,cold_start,52,,+SBK_TRIALS=100 +SBK_ENGINE_TRIALS=0))
 endif
