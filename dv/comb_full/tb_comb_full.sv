@@ -255,10 +255,37 @@ module tb_comb_full;
   // Driver
   // ===========================================================================
 
+  typedef enum {
+    WAIT_HEADER,
+    WAIT_WRITE,
+    WAIT_END,
+    WAIT_READ_ALL
+  } wait_e;
+
+  function automatic logic ready_of(wait_e which);
+    case (which)
+      WAIT_HEADER: return planes.hdr_ready;
+      WAIT_WRITE:  return planes.wr_ready;
+      WAIT_END:    return planes.end_ready;
+      default:     return planes.read_all;
+    endcase
+  endfunction
+
+  // Ready is sampled in the middle of the cycle, where every simulator shows
+  // the value that the design takes at the next edge.
+  task automatic wait_ready(wait_e which);
+    logic ready;
+    do begin
+      @(negedge clk);
+      ready = ready_of(which);
+      @(posedge clk);
+    end while (!ready);
+  endtask
+
   task automatic send_header(bin_t bin);
     sbk_bin_hdr_t hdr;
     // the sequencer holds every full-code-space header until read_all
-    do @(posedge clk); while (!planes.read_all);
+    wait_ready(WAIT_READ_ALL);
     hdr        = '0;
     hdr.tag    = bin.tag;
     hdr.mode   = MODE_FULL;
@@ -274,7 +301,7 @@ module tb_comb_full;
       kill.tag       <= bin.tag;
       kill.whole_job <= 1'b0;
     end
-    do @(posedge clk); while (!planes.hdr_ready);
+    wait_ready(WAIT_HEADER);
     planes.hdr_valid <= 1'b0;
     kill.valid       <= 1'b0;
   endtask
@@ -310,7 +337,7 @@ module tb_comb_full;
       planes.wr_exponent    <= EXP_W'(frame_exp[f]);
       planes.wr_block       <= K_W'(frame_block[f]);
       planes.wr_first       <= (beat == 0);
-      do @(posedge clk); while (!planes.wr_ready);
+      wait_ready(WAIT_WRITE);
     end
     planes.wr_valid <= '0;
   endtask
@@ -320,7 +347,7 @@ module tb_comb_full;
     planes.end_tag      <= bin.tag;
     planes.end_overflow <= overflow && !killed;
     planes.end_killed   <= killed;
-    do @(posedge clk); while (!planes.end_ready);
+    wait_ready(WAIT_END);
     planes.end_valid <= 1'b0;
   endtask
 
@@ -399,8 +426,9 @@ module tb_comb_full;
     killed = bin.kill_frame == KILL_AT_HEADER;
     for (int f = 0; f < frames && !killed; f++) send_frame(bin, f, f == frames - 1, killed);
     if (killed) begin
-      @(posedge clk);
+      @(negedge clk);
       if (!planes.read_all) fail("read_all low after the bin was killed");
+      @(posedge clk);
     end
     send_end(bin, killed);
     // Phase results that left before the kill may still arrive, and are
