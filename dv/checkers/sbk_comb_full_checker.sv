@@ -174,7 +174,7 @@ module sbk_comb_full_checker
     if (rst_n && open && wr_ready && (wr_valid != '0)) begin
       if (wr_valid != 2'b11) $error("sbk_comb_full: a beat without both lanes");
       if (wr_index[1] != wr_index[0] + PHASE_W'(NP / 2)) $error("sbk_comb_full: lane 2 lag is not lane 0 plus N_P / 2");
-      if (wr_first != (beat_count == 0 || beat_count == BEATS)) $error("sbk_comb_full: frame of other than N / 4 beats");
+      if (wr_first != (beat_count == 0 || beat_count == BEATS)) $error("sbk_comb_full: frame %0d has %0d beats where %0d were due", frame_count, beat_count, BEATS);
       if (!wr_first && ((wr_exponent != frame_exp) || (wr_block != frame_block))) begin
         $error("sbk_comb_full: exponent or block changed inside a frame");
       end

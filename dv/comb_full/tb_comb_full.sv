@@ -271,21 +271,38 @@ module tb_comb_full;
     endcase
   endfunction
 
-  // Ready is sampled in the middle of the cycle, where every simulator shows
-  // the value that the design takes at the next edge.
+  // The driver changes its outputs just after a falling edge with blocking
+  // assignments and samples ready a little later, so that every simulator
+  // sees the handshake that the design takes at the next rising edge. Each
+  // task starts and ends just after a falling edge.
+  localparam realtime SETTLE = 0.2ns;
+
+  task automatic next_cycle();
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
   task automatic wait_ready(wait_e which);
     logic ready;
     do begin
-      @(negedge clk);
+      #(SETTLE);
       ready = ready_of(which);
-      @(posedge clk);
+      next_cycle();
     end while (!ready);
+  endtask
+
+  task automatic wait_read_all();
+    #(SETTLE);
+    while (!planes.read_all) begin
+      next_cycle();
+      #(SETTLE);
+    end
   endtask
 
   task automatic send_header(bin_t bin);
     sbk_bin_hdr_t hdr;
     // the sequencer holds every full-code-space header until read_all
-    wait_ready(WAIT_READ_ALL);
+    wait_read_all();
     hdr        = '0;
     hdr.tag    = bin.tag;
     hdr.mode   = MODE_FULL;
@@ -293,17 +310,17 @@ module tb_comb_full;
     hdr.blocks = K_W'(bin.blocks);
     hdr.both   = bin.both;
     hdr.log2_w = 4'(LOG2_NP);
-    planes.hdr       <= hdr;
-    planes.hdr_valid <= 1'b1;
+    planes.hdr       = hdr;
+    planes.hdr_valid = 1'b1;
     // the kill meets the header in the cycle in which it is taken
     if (bin.kill_frame == KILL_AT_HEADER) begin
-      kill.valid     <= 1'b1;
-      kill.tag       <= bin.tag;
-      kill.whole_job <= 1'b0;
+      kill.valid     = 1'b1;
+      kill.tag       = bin.tag;
+      kill.whole_job = 1'b0;
     end
     wait_ready(WAIT_HEADER);
-    planes.hdr_valid <= 1'b0;
-    kill.valid       <= 1'b0;
+    planes.hdr_valid = 1'b0;
+    kill.valid       = 1'b0;
   endtask
 
   task automatic send_frame(bin_t bin, int f, bit final_frame, output bit killed);
@@ -311,44 +328,44 @@ module tb_comb_full;
     for (int beat = 0; beat < BEATS; beat++) begin
       int lag;
       while ($urandom_range(0, 99) < gap_percent) begin
-        planes.wr_valid <= '0;
-        @(posedge clk);
+        planes.wr_valid = '0;
+        next_cycle();
       end
       if ((f == bin.kill_frame) && (beat == BEATS / 3)) begin
-        planes.wr_valid <= '0;
-        kill.valid      <= 1'b1;
-        kill.tag        <= bin.tag;
-        kill.whole_job  <= 1'b0;
-        @(posedge clk);
-        kill.valid <= 1'b0;
+        planes.wr_valid = '0;
+        kill.valid      = 1'b1;
+        kill.tag        = bin.tag;
+        kill.whole_job  = 1'b0;
+        next_cycle();
+        kill.valid = 1'b0;
         killed = 1;
         return;
       end
       lag = int'(bitrev_beat(beat));
-      planes.wr_valid       <= 2'b11;
-      planes.wr_plane       <= '{default: PLANE_IDX_W'(frame_block[f])};
-      planes.wr_index[0]    <= PHASE_W'(lag);
-      planes.wr_index[1]    <= PHASE_W'(lag + NP / 2);
-      planes.wr_data[0].re  <= MANT_W'(frame_re[f][lag]);
-      planes.wr_data[0].im  <= MANT_W'(frame_im[f][lag]);
-      planes.wr_data[1].re  <= MANT_W'(frame_re[f][lag+NP/2]);
-      planes.wr_data[1].im  <= MANT_W'(frame_im[f][lag+NP/2]);
-      planes.wr_final       <= {2{final_frame}};
-      planes.wr_exponent    <= EXP_W'(frame_exp[f]);
-      planes.wr_block       <= K_W'(frame_block[f]);
-      planes.wr_first       <= (beat == 0);
+      planes.wr_valid       = 2'b11;
+      planes.wr_plane       = '{default: PLANE_IDX_W'(frame_block[f])};
+      planes.wr_index[0]    = PHASE_W'(lag);
+      planes.wr_index[1]    = PHASE_W'(lag + NP / 2);
+      planes.wr_data[0].re  = MANT_W'(frame_re[f][lag]);
+      planes.wr_data[0].im  = MANT_W'(frame_im[f][lag]);
+      planes.wr_data[1].re  = MANT_W'(frame_re[f][lag+NP/2]);
+      planes.wr_data[1].im  = MANT_W'(frame_im[f][lag+NP/2]);
+      planes.wr_final       = {2{final_frame}};
+      planes.wr_exponent    = EXP_W'(frame_exp[f]);
+      planes.wr_block       = K_W'(frame_block[f]);
+      planes.wr_first       = (beat == 0);
       wait_ready(WAIT_WRITE);
     end
-    planes.wr_valid <= '0;
+    planes.wr_valid = '0;
   endtask
 
   task automatic send_end(bin_t bin, bit killed);
-    planes.end_valid    <= 1'b1;
-    planes.end_tag      <= bin.tag;
-    planes.end_overflow <= overflow && !killed;
-    planes.end_killed   <= killed;
+    planes.end_valid    = 1'b1;
+    planes.end_tag      = bin.tag;
+    planes.end_overflow = overflow && !killed;
+    planes.end_killed   = killed;
     wait_ready(WAIT_END);
-    planes.end_valid <= 1'b0;
+    planes.end_valid = 1'b0;
   endtask
 
   // ===========================================================================
@@ -365,8 +382,8 @@ module tb_comb_full;
   initial begin
     results.ready = 1'b0;
     forever begin
-      @(posedge clk);
-      results.ready <= ($urandom_range(0, 99) >= stall_percent);
+      @(negedge clk);
+      results.ready = ($urandom_range(0, 99) >= stall_percent);
     end
   end
 
@@ -426,20 +443,19 @@ module tb_comb_full;
     killed = bin.kill_frame == KILL_AT_HEADER;
     for (int f = 0; f < frames && !killed; f++) send_frame(bin, f, f == frames - 1, killed);
     if (killed) begin
-      @(negedge clk);
+      #(SETTLE);
       if (!planes.read_all) fail("read_all low after the bin was killed");
-      @(posedge clk);
     end
     send_end(bin, killed);
     // Phase results that left before the kill may still arrive, and are
     // checked like any other, but the bin end must not.
     if (killed) begin
-      repeat (50) @(posedge clk);
+      repeat (50) next_cycle();
       if (ends_seen != ends_before) fail("bin end of a killed bin");
       $display("[%0t] bin k %0d blocks %0d both %0d killed after %0d phase results", $time,
                bin.k, bin.blocks, bin.both, phases_seen);
     end else begin
-      while (ends_seen == ends_before) @(posedge clk);
+      while (ends_seen == ends_before) next_cycle();
       $display("[%0t] bin k %0d blocks %0d both %0d: %0d phases and the bin end match", $time,
                bin.k, bin.blocks, bin.both, phases_seen);
     end
@@ -474,6 +490,7 @@ module tb_comb_full;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+    @(negedge clk);
 
     // K = 1 on one channel with a strong late block, both channels, K = 2,
     // the shortest bins, a bin killed in its third frame and one killed in
