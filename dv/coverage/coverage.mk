@@ -21,7 +21,7 @@ COV_SOURCES      := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh'
 # One Verilator model serves every run of the same testbench and size,
 # because the runs differ only in seed and plusargs.
 COV_BUILDS       := top_ax_layout top_rx_layout fft_full fft_layout \
-                    comb_full comb_layout ram
+                    comb_full comb_layout comb_space_full comb_space_layout ram
 
 top_ax_layout.cov := dv/tb/tb_ax.f     tb       $(TOP_TB_MODEL) SBK_LAYOUT_SIZE
 top_rx_layout.cov := dv/tb/tb_rx.f     tb       $(TOP_TB_MODEL) SBK_LAYOUT_SIZE
@@ -29,6 +29,8 @@ fft_full.cov      := dv/fft/tb_fft.f   tb_fft   $(FFT_MODEL)
 fft_layout.cov    := dv/fft/tb_fft.f   tb_fft   $(FFT_MODEL)    SBK_LAYOUT_SIZE
 comb_full.cov     := dv/comb/tb_comb.f tb_comb  $(COMB_MODEL)
 comb_layout.cov   := dv/comb/tb_comb.f tb_comb  $(COMB_MODEL)   SBK_LAYOUT_SIZE
+comb_space_full.cov   := dv/comb_full/tb_comb_full.f tb_comb_full $(FULL_SPACE_MODEL)
+comb_space_layout.cov := dv/comb_full/tb_comb_full.f tb_comb_full $(FULL_SPACE_MODEL) SBK_LAYOUT_SIZE
 ram.cov           := dv/macros/ram_tb.f sbk_ram_tb
 
 cov_files         = $(word 1,$($(1).cov))
@@ -78,6 +80,10 @@ $(eval $(call cov_top_run,retry_order,ax,retry_order,29))
 $(eval $(call cov_top_run,exponent_change,ax,exponent_change,36))
 $(eval $(call cov_top_run,reset_outstanding,ax,reset_outstanding,30))
 $(eval $(call cov_top_run,rewrite_while_queued_s101,rx,rewrite_while_queued,101))
+$(eval $(call cov_top_run,full_space_long,ax,full_space_long,48))
+$(eval $(call cov_top_run,full_space_joined,rx,full_space_joined,49))
+$(eval $(call cov_top_run,full_space_retry,ax,full_space_retry,50))
+$(eval $(call cov_top_run,full_space_mixed,ax,full_space_mixed,53))
 
 # FFT unit
 $(eval $(call cov_run,fft_full_s1,fft_full,1,+frames=16))
@@ -100,6 +106,11 @@ $(eval $(call cov_run,comb_all_full_s6,comb_full,6,))
 $(eval $(call cov_run,comb_all_full_s19,comb_full,19,))
 $(eval $(call cov_run,comb_all_layout_s10,comb_layout,10,))
 $(eval $(call cov_run,comb_all_layout_s17,comb_layout,17,))
+
+# Full-code-space path of the combiner
+$(eval $(call cov_run,comb_full_space_layout_s41,comb_space_layout,41,))
+$(eval $(call cov_run,comb_full_space_stall_s42,comb_space_layout,42,+gap=40 +stall=70))
+$(eval $(call cov_run,comb_full_space_full_s43,comb_space_full,43,))
 
 # Every simulation test of the suite must have its run here. Script checks
 # and formal proofs record no coverage, so they are left out by name.
