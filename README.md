@@ -84,7 +84,7 @@ Each figure names the make target that measured it.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
-| Per-landing tests, formal proofs included           | `make test` | 63 passed, 0 failed, 1 known issue | all pass |
+| Per-landing tests, formal proofs included           | `make test` | 102 passed, 0 failed, the one known-failing test passed | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
 | Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,232,863 cycles | pass |
 | Full-size acceptance tests                          | `make acceptance` | 5 passed | all pass |
@@ -92,6 +92,8 @@ Each figure names the make target that measured it.
 | Combiner cycles per phase, dual L5, K = 10          | `make test` (`comb_rate_s4`) | 10.00 | 12 |
 | Hypotheses per phase, dual L5, K = 10               | `make test` (`comb_*`, `model_numpy`) | 76 | 76 |
 | Accesses per phase, L5 pilot, K = 20                | `make test` (`model_numpy`, `comb_*`, `top_ax_l5_pilot_k20`) | 180 | 180 |
+| Use case 4, cold start at 38 dB-Hz over the full code space, 21 bins of 500 Hz, K = 1, B = 20, both channels, full size: trials on the engine, records bit-exact | `make acceptance` (`top_ax_cold_start_engine`) | 4 of 4 found, 10,555,525 core cycles per trial | 95 % found |
+| Use case 4, the same trials on the model over 100 seeds | `make acceptance` (`top_ax_cold_start_model`) | 100 of 100 found | 95 % found |
 | Line and branch coverage of the RTL after exclusions, measured before the last changes to the combiner's squares, the APB read path and the peak unit's job end | `make coverage` | 99.5 % lines, 97.8 % branches | 90 % |
 | Mutants: 29 one-line RTL faults | `make mutants` | 23 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles) | `make test` (`formal_*`) | all pass | all pass |
