@@ -75,7 +75,6 @@ $(eval $(call top_test,full_space_joined,rx,full_space_joined,49,SBK_LAYOUT_SIZE
 $(eval $(call top_test,full_space_retry,ax,full_space_retry,50,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 
-
 # =============================================================================
 # Acceptance tests at full size, with SBK_ACCEPTANCE=1
 # =============================================================================
