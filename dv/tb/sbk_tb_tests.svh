@@ -73,6 +73,17 @@ class sbk_test_runner;
       "exponent_change": test_exponent_change();
       "reset_outstanding": test_reset_outstanding();
       "short_k":         test_short_k();
+      "l5_pilot_k20":    test_l5_pilot_k20();
+      "e5a_pilot_k20":   test_e5a_pilot_k20();
+      "e5a_data":        test_data_mode("e5a_data", SET_E5A_DATA, e5a_data, 20);
+      "e5b_data":        test_data_mode("e5b_data", SET_E5B_DATA, e5b_data, 4);
+      "exhaustive":      test_exhaustive();
+      "full_space_short": test_full_space_short();
+      "cold_start":      test_cold_start();
+      "full_space_long": test_full_space_long();
+      "full_space_joined": test_full_space_joined();
+      "full_space_retry": test_full_space_retry();
+      "full_space_mixed": test_full_space_mixed();
       "regs_map":        test_regs_map();
       "regs_rings":      test_regs_rings();
       "regs_ring_error": test_regs_ring_error();
@@ -1447,4 +1458,11 @@ class sbk_test_runner;
 
 `include "sbk_tb_tests_sched.svh"
 `include "sbk_tb_tests_regs.svh"
+
+  // ===========================================================================
+  // Single-channel, exhaustive and full-code-space tests
+  // ===========================================================================
+
+`include "sbk_tb_tests_modes.svh"
+`include "sbk_tb_tests_full.svh"
 endclass

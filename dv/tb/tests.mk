@@ -8,8 +8,8 @@ TOP_TB_MODEL  := dv/model/sbk_model.cpp dv/model/sbk_model_dpi.cpp
 
 TOP_TB_HEADER := dv/tb/sbk_tb_regs_header.c
 
-# $(call top_test,NAME,BUILD,TEST,SEED,DEFINES,EXTRA)
-top_test = $(call sim_test,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),sbk_top_$(2),$(TOP_TB_MODEL) $(6),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4))
+# $(call top_test,NAME,BUILD,TEST,SEED,DEFINES,PLUSARGS,EXTRA)
+top_test = $(call sim_test,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),sbk_top_$(2),$(TOP_TB_MODEL) $(7),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4) $(6))
 
 # =============================================================================
 # Per-landing tests at the layout size
@@ -74,8 +74,8 @@ $(eval $(call top_test,axi_error_busy_s52,ax,axi_error_busy,52,SBK_LAYOUT_SIZE))
 # Registers, rings and interrupts
 $(eval $(call top_test,reg_map,ax,reg_map,61,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reg_map,rx,reg_map,62,SBK_LAYOUT_SIZE))
-$(eval $(call top_test,reg_header,ax,reg_header,63,SBK_LAYOUT_SIZE SBK_REG_HEADER,$(TOP_TB_HEADER)))
-$(eval $(call top_test,reg_header,rx,reg_header,64,SBK_LAYOUT_SIZE SBK_REG_HEADER,$(TOP_TB_HEADER)))
+$(eval $(call top_test,reg_header,ax,reg_header,63,SBK_LAYOUT_SIZE SBK_REG_HEADER,,$(TOP_TB_HEADER)))
+$(eval $(call top_test,reg_header,rx,reg_header,64,SBK_LAYOUT_SIZE SBK_REG_HEADER,,$(TOP_TB_HEADER)))
 $(eval $(call top_test,irq_mask,ax,irq_mask,65,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,irq_mask,rx,irq_mask,66,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,ring_full,ax,ring_full,67,SBK_LAYOUT_SIZE))
@@ -99,6 +99,21 @@ $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e
 # this job and about 1e-3 averaged over seeds. The record matches the model.
 KNOWN_FAILING += top_ax_e5a_pilot
 
+# =============================================================================
+# Single-channel, exhaustive and full-code-space jobs at the layout size
+# =============================================================================
+
+$(eval $(call top_test,l5_pilot_k20,ax,l5_pilot_k20,41,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,e5a_pilot_k20,ax,e5a_pilot_k20,42,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,e5a_data,ax,e5a_data,43,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,e5b_data,ax,e5b_data,44,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,exhaustive,ax,exhaustive,45,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,full_space_short,ax,full_space_short,46,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,cold_start_short,ax,cold_start,47,SBK_LAYOUT_SIZE,+SBK_TRIALS=4 +SBK_ENGINE_TRIALS=1 +SBK_BINS=5))
+$(eval $(call top_test,full_space_long,ax,full_space_long,48,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,full_space_joined,rx,full_space_joined,49,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,full_space_retry,ax,full_space_retry,50,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 
 # =============================================================================
 # Acceptance tests at full size, with SBK_ACCEPTANCE=1
@@ -113,4 +128,8 @@ $(eval $(call top_test,bin_interval,ax,bin_interval,32,))
 $(eval $(call top_test,sec_boundary_full,ax,sec_boundary,33,))
 $(eval $(call top_test,code_slip_full,ax,code_slip,34,))
 $(eval $(call top_test,dual_short_full,rx,dual_short,35,))
+$(eval $(call top_test,full_space_long_full,ax,full_space_long,37,))
+$(eval $(call top_test,full_space_joined_full,rx,full_space_joined,38,))
+$(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=4 +SBK_ENGINE_TRIALS=4))
+$(eval $(call top_test,cold_start_model,ax,cold_start,52,,+SBK_TRIALS=100 +SBK_ENGINE_TRIALS=0))
 endif
