@@ -41,6 +41,7 @@ module sbk_comb_setup
   logic         [  SEC_LEN_W-1:0] data_pos;
   code_vec_t                      lead;
   code_vec_t                      trail;
+  code_vec_t                      upper;
   code_vec_t                      data_rot;
   logic         [    TALLY_W-1:0] minus_count;
   logic         [      SUM_W-1:0] minority_sum;
@@ -58,6 +59,8 @@ module sbk_comb_setup
   logic        [    SEC_LEN_W:0] cross_end;
   logic                          unused_header;
   logic        [        K_W-1:0] table_steps;
+  logic        [        K_W-1:0] pilot_half;
+  logic        [        K_W-1:0] steps;
   logic        [     PICK_W-1:0] table_picks;
   logic        [TABLE_BLOCKS-2:0] table_mask;
 
@@ -183,6 +186,7 @@ module sbk_comb_setup
         minus_count   <= minus_count + TALLY_W'(lead[0]);
         lead          <= rotate_code(lead, hdr_q.pilot_len);
         data_accesses <= data_accesses + SUM_W'(hdr_q.data_len);
+        if (step == SEC_LEN_W'(pilot_half) - 1'b1) upper <= rotate_code(lead, hdr_q.pilot_len);
         step          <= (step == SEC_LEN_W'(hdr_q.k) - 1'b1) ? '0 : step + 1'b1;
       end
 
@@ -207,7 +211,8 @@ module sbk_comb_setup
         bin_setup.tag         <= hdr_q.tag;
         bin_setup.mode        <= hdr_q.mode;
         bin_setup.k           <= hdr_q.k;
-        bin_setup.steps       <= table_mode ? table_steps : hdr_q.k;
+        bin_setup.steps       <= steps;
+        if (hdr_q.mode == MODE_PILOT) bin_setup.data_code <= upper;
         bin_setup.table_picks <= table_picks;
         bin_setup.table_mask  <= table_mask;
         bin_setup.log2_w      <= hdr_q.log2_w;
@@ -259,6 +264,22 @@ module sbk_comb_setup
         phase_hypotheses = SUM_W'(hdr_q.pilot_len);
         phase_accesses   = SUM_W'(hdr_q.k) + minority_sum;
       end
+    endcase
+  end
+
+  // ===========================================================================
+  // Stage 1 cycles a round
+  // ===========================================================================
+
+  // Pilot mode runs the upper half of the blocks in the data accumulators,
+  // and the data code field carries the pilot code advanced by pilot_half.
+  assign pilot_half = (hdr_q.k + 1'b1) >> 1;
+
+  always_comb begin
+    case (hdr_q.mode)
+      MODE_PILOT:      steps = pilot_half;
+      MODE_EXHAUSTIVE: steps = table_steps;
+      default:         steps = hdr_q.k;
     endcase
   end
 

@@ -67,6 +67,9 @@ module sbk_comb_stage1
   logic      [  SEC_LEN_W:0] lanes_left;
   logic      [ LANE_IDX_W:0] lanes_used;
   logic      [      T_W-1:0] pilot_block;
+  logic      [      T_W-1:0] data_block;
+  logic                      op_split;
+  logic                      op_data_off;
   logic      [   PICK_W-1:0] round_picks;
 
   // Table entry l % 16 takes R_t, or R_(5+t), negated when bit t - 1 of
@@ -119,7 +122,11 @@ module sbk_comb_stage1
     endcase
   end
 
+  // The data operand carries block t + steps to the upper half in pilot mode.
+  assign op_split     = (op_mode == MODE_PILOT);
+  assign data_block   = op_split ? block + op_steps : block;
   assign op_pilot_off = (op_mode == MODE_DATA) || (op_table && (pilot_block >= op_k));
+  assign op_data_off  = op_split && (data_block >= op_k);
   assign lanes_left  = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
 
   // lanes and picks of this round
@@ -193,13 +200,15 @@ module sbk_comb_stage1
       lane_mode        <= op_mode;
       lane_table       <= op_table;
       pilot_op         <= op_pilot_off ? '0 : plane_select(op_operands, pilot_block);
-      data_op          <= plane_select(op_operands, block);
+      data_op          <= op_data_off ? '0 : plane_select(op_operands, data_block);
       lane_picks       <= round_picks;
       for (int l = 0; l < ACC_LANES; l++) begin
         mask_valid[l]    <= (ACC_LANES * int'(round) + l) < int'(op_np);
         mask_minority[l] <= pilot_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l];
-        mask_negate[l]   <= op_table ? table_sign(l, block) : data_now[ACC_LANES*round+l];
-        mask_start[l]    <= !op_table && start_now[ACC_LANES*round+l];
+        if (op_table) mask_negate[l] <= table_sign(l, block);
+        else if (op_split) mask_negate[l] <= data_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l];
+        else mask_negate[l] <= data_now[ACC_LANES*round+l];
+        mask_start[l] <= !op_table && !op_split && start_now[ACC_LANES*round+l];
         mask_flip[l]     <= op_flip[ACC_LANES*round+l];
       end
     end
