@@ -44,6 +44,7 @@ module sbk_comb
   logic                            bank_valid;
   sbk_comb_lane_t  [ACC_LANES-1:0] bank_lanes;
   sbk_comb_sum_t                   bank_sum;
+  sbk_comb_sum_t                   bank_upper_sum;
   sbk_comb_token_t                 bank_token;
   sbk_mode_e                       bank_mode;
   logic            [  ROUND_W-1:0] bank_round;
@@ -172,6 +173,7 @@ module sbk_comb
       .bank_valid       (bank_valid),
       .bank_lanes       (bank_lanes),
       .bank_sum         (bank_sum),
+      .bank_upper_sum   (bank_upper_sum),
       .bank_token       (bank_token),
       .bank_mode        (bank_mode),
       .bank_round       (bank_round),
@@ -189,6 +191,7 @@ module sbk_comb
       .bank_valid       (bank_valid),
       .bank_lanes       (bank_lanes),
       .bank_sum         (bank_sum),
+      .bank_upper_sum   (bank_upper_sum),
       .bank_token       (bank_token),
       .bank_mode        (bank_mode),
       .bank_round       (bank_round),

@@ -26,6 +26,7 @@ module sbk_comb_stage1
   output logic                            bank_valid,
   output sbk_comb_lane_t  [ACC_LANES-1:0] bank_lanes,
   output sbk_comb_sum_t                   bank_sum,
+  output sbk_comb_sum_t                   bank_upper_sum,
   output sbk_comb_token_t                 bank_token,
   output sbk_mode_e                       bank_mode,
   output logic            [  ROUND_W-1:0] bank_round,
@@ -175,6 +176,7 @@ module sbk_comb_stage1
   logic            [ACC_LANES-1:0] mask_valid;
   logic            [ACC_LANES-1:0] mask_minority;
   logic            [ACC_LANES-1:0] mask_negate;
+  logic            [ACC_LANES-1:0] mask_take;
   logic            [ACC_LANES-1:0] mask_start;
   logic            [ACC_LANES-1:0] mask_flip;
   sbk_comb_token_t                 lane_token;
@@ -206,8 +208,8 @@ module sbk_comb_stage1
         mask_valid[l]    <= (ACC_LANES * int'(round) + l) < int'(op_np);
         mask_minority[l] <= pilot_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l];
         if (op_table) mask_negate[l] <= table_sign(l, block);
-        else if (op_split) mask_negate[l] <= data_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l];
-        else mask_negate[l] <= data_now[ACC_LANES*round+l];
+        else mask_negate[l] <= !op_split && data_now[ACC_LANES*round+l];
+        mask_take[l]  <= !op_split || (data_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l]);
         mask_start[l] <= !op_table && !op_split && start_now[ACC_LANES*round+l];
         mask_flip[l]     <= op_flip[ACC_LANES*round+l];
       end
@@ -222,23 +224,32 @@ module sbk_comb_stage1
   sbk_comb_sum_t data_wide;
   sbk_comb_sum_t sum_acc;
   sbk_comb_sum_t sum_next;
+  sbk_comb_sum_t upper_acc;
+  sbk_comb_sum_t upper_next;
 
   assign pilot_wide.re = ACC_W'(pilot_op.re);
   assign pilot_wide.im = ACC_W'(pilot_op.im);
   assign data_wide.re  = ACC_W'(data_op.re);
   assign data_wide.im  = ACC_W'(data_op.im);
 
-  // all K pilot operands, first round only
+  // R_sum of every pilot operand, first round only. In pilot mode the
+  // data operands carry the upper half of the blocks, summed apart.
   always_comb begin
-    sum_next = sum_acc;
+    sum_next   = sum_acc;
+    upper_next = upper_acc;
     if (lane_round_first) begin
-      sum_next.re = (lane_first ? '0 : sum_acc.re) + pilot_wide.re;
-      sum_next.im = (lane_first ? '0 : sum_acc.im) + pilot_wide.im;
+      sum_next.re   = (lane_first ? '0 : sum_acc.re) + pilot_wide.re;
+      sum_next.im   = (lane_first ? '0 : sum_acc.im) + pilot_wide.im;
+      upper_next.re = (lane_first ? '0 : upper_acc.re) + data_wide.re;
+      upper_next.im = (lane_first ? '0 : upper_acc.im) + data_wide.im;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lane_go) sum_acc <= sum_next;
+    if (lane_go) begin
+      sum_acc   <= sum_next;
+      upper_acc <= upper_next;
+    end
   end
 
   sbk_comb_lane_t [ACC_LANES-1:0] lane_next;
@@ -254,8 +265,14 @@ module sbk_comb_stage1
 
     sbk_comb_sum_t operand;
 
-    // B table entries in the upper half take the pilot operand
-    assign operand     = (lane_table && (l >= TABLE_SIZE)) ? pilot_wide : data_wide;
+    // B table entries take the pilot operand. Pilot lanes take the upper
+    // half's operands under the window minority only.
+    always_comb begin
+      if (!mask_take[l]) operand = '0;
+      else if (lane_table && (l >= TABLE_SIZE)) operand = pilot_wide;
+      else operand = data_wide;
+    end
+
     assign wrapped_now = !lane_first && (wrapped || mask_start[l]);
     assign data_base   = lane_first ? '0 : (wrapped_now ? second_acc : first_acc);
 
@@ -307,6 +324,7 @@ module sbk_comb_stage1
     if (write_now) begin
       bank_lanes       <= lane_next;
       bank_sum         <= sum_next;
+      bank_upper_sum   <= upper_next;
       bank_token       <= lane_token;
       bank_mode        <= lane_mode;
       bank_round       <= lane_round;

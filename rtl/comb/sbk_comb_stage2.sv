@@ -20,6 +20,7 @@ module sbk_comb_stage2
   input  logic                            bank_valid,
   input  sbk_comb_lane_t  [ACC_LANES-1:0] bank_lanes,
   input  sbk_comb_sum_t                   bank_sum,
+  input  sbk_comb_sum_t                   bank_upper_sum,
   input  sbk_comb_token_t                 bank_token,
   input  sbk_mode_e                       bank_mode,
   input  logic            [  ROUND_W-1:0] bank_round,
@@ -116,7 +117,7 @@ module sbk_comb_stage2
 
   logic                                            pick_go;
   pick_meta_t                                      pick_meta;
-  sbk_comb_sum_t  [       ACC_LANES-1:0]           pick_total;
+  sbk_comb_sum_t                                   pick_sum;
   logic signed    [    EXP_BASE_W-1:0]             pick_exp;
   logic           [                 K_W-1:0]       pick_k;
   sbk_comb_lane_t [       ACC_LANES-1:0]           pick_lane;
@@ -171,13 +172,17 @@ module sbk_comb_stage2
     pick_meta.base  <= pick_base;
     pick_exp        <= bin_setup[bank_token.ctx].exp_base;
     pick_k          <= bin_setup[bank_token.ctx].k;
+    pick_sum        <= bank_sum;
+    if (bank_mode == MODE_PILOT) begin
+      pick_sum.re <= bank_sum.re + bank_upper_sum.re;
+      pick_sum.im <= bank_sum.im + bank_upper_sum.im;
+    end
     for (int s = 0; s < ACC_LANES; s++) begin
-      pick_total[s] <= bank_sum;
-      if (bank_mode == MODE_PILOT) begin
-        pick_total[s].re <= bank_sum.re + bank_lanes[s].first.re;
-        pick_total[s].im <= bank_sum.im + bank_lanes[s].first.im;
-      end
       pick_lane[s] <= bank_lanes[pick_index[s]];
+      if (bank_mode == MODE_PILOT) begin
+        pick_lane[s].minority.re <= bank_lanes[s].minority.re + bank_lanes[s].first.re;
+        pick_lane[s].minority.im <= bank_lanes[s].minority.im + bank_lanes[s].first.im;
+      end
       if (bank_aligned && (s >= ALIGN_PICKS)) pick_lane[s].valid <= 1'b0;
     end
     for (int g = 0; g < TABLE_GROUPS; g++) begin
@@ -207,10 +212,8 @@ module sbk_comb_stage2
     else part_go <= pick_go;
   end
 
-  // R_sum - 2 minority is Y, or -Y when the minority chips are +1. In pilot
-  // mode R_sum and the minority cover the lower half of the blocks, and the
-  // first sum holds the upper half already in that form. A table entry is in
-  // the first sum of its lane, because its second sum is zero.
+  // R_sum - 2 minority is Y, or -Y when the minority chips are +1. A table
+  // entry is in the first sum of its lane, because its second sum is zero.
   always_ff @(posedge clk) begin
     part_meta <= pick_meta;
     part_exp  <= pick_exp;
@@ -219,8 +222,8 @@ module sbk_comb_stage2
     for (int s = 0; s < ACC_LANES; s++) begin
       part_valid[s]    <= pick_lane[s].valid;
       part_flip[s]     <= pick_lane[s].flip;
-      part_pilot[s].re <= pick_total[s].re - (pick_lane[s].minority.re <<< 1);
-      part_pilot[s].im <= pick_total[s].im - (pick_lane[s].minority.im <<< 1);
+      part_pilot[s].re <= pick_sum.re - (pick_lane[s].minority.re <<< 1);
+      part_pilot[s].im <= pick_sum.im - (pick_lane[s].minority.im <<< 1);
     end
     for (int s = 0; s < ALIGN_PICKS; s++) begin
       part_cross[s]     <= pick_lane[s].crossing;
