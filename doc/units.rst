@@ -200,6 +200,81 @@ sums ``|R|^2`` of the written lags and sends one noise result with the mean
 and the overflow flag, and no bin end. Results of a killed bin that left
 before the kill pulse may still reach the peak unit, which drops them.
 
+5.1 Lanes
+---------
+
+The first stage has 32 accumulation lanes, each with three complex sums,
+and takes two operands a cycle. A round is one pass over the blocks with
+up to 32 alignments, one a lane. The second stage has 64 squaring lanes,
+and each cycle it takes one pick of up to 64 hypotheses from the round's
+bank. The modes use the lanes as listed below.
+
+.. table:: Lane use per mode
+
+   =========== ================================== ==========================
+   Mode        First stage                        Pick
+   =========== ================================== ==========================
+   Dual        Pilot minority sum and data sums   16 alignments, four sign
+               ``D1`` and ``D2`` of one alignment pairs each
+   Pilot       Minority sums of the blocks below  32 alignments
+               ``ceil(K/2)`` and of the others,
+               with ``R_sum`` of each half
+   Data        Data sums ``D1`` and ``D2`` of one 16 alignments, ``D1 + D2``
+               alignment                          and ``D1 - D2``
+   Exhaustive  Lanes 0 to 15 build table ``A`` of 64 sign patterns
+               ``R_0`` to ``R_4``, lanes 16 to 31
+               table ``B`` of ``R_5`` to ``R_9``
+   =========== ================================== ==========================
+
+The exhaustive mode runs Algorithm 1 of "Fast M-Sequence Transform and
+Secondary Code Constraints for Composite GNSS Signal Acquisition" as two
+partial transforms. Entry ``a`` of table ``A`` is ``R_0`` plus ``R_1`` to
+``R_4`` with the signs of bits 0 to 3 of ``a``. Entry ``b`` of table ``B``
+is ``R_5`` plus ``R_6`` to ``R_9`` with the signs of bits 0 to 3 of ``b``,
+and blocks at or above ``K`` count as zero. The last butterfly stage runs
+in the squaring lanes. Lane ``i`` of pick ``t`` evaluates ``h = 64 t + i``
+as ``A[h mod 16] + B[floor(u / 2)]`` when ``u = floor(h / 16)`` is even,
+and as ``A[h mod 16] - B[floor(u / 2) XOR m]`` when it is odd, with ``m =
+2^(K-6) - 1`` for ``K >= 6``. The second form uses the symmetry of the
+transform, because negating every sign of ``R_5`` to ``R_(K-1)`` negates
+the partial sum. Both tables are built together in ``min(K, 5)`` cycles,
+and a phase needs ``max(1, 2^(K-7))`` picks.
+
+5.2 Phase rate
+--------------
+
+A phase takes the larger of its first-stage cycles and its picks. The
+first stage needs ``K`` cycles a round, ``ceil(K/2)`` in pilot mode and
+``min(K, 5)`` in exhaustive mode. The sequencer's
+next bin writes its first plane two frames after the final plane of the
+current bin began, so a mode that averages more than ``3 N / (4 W)``
+cycles a phase (12 at ``W = 2,048``) holds the FFT through the interlock.
+The hold is about ``W c - 3 N / 4`` cycles a bin at ``c`` cycles a phase.
+The cycles per phase at each mode's largest ``K`` and ``W = 2,048`` were
+measured by ``make test-comb_rate_s4`` (dual L5) and ``make
+test-comb_mode_rate_s23`` (the others), and the hold follows from them.
+
+.. table:: Cycles per phase
+
+   =========== ===================== ===== ======= ====== ======= ==========
+   Mode        Codes                 K     Rounds  Picks  Cycles  Hold a bin
+   =========== ===================== ===== ======= ====== ======= ==========
+   Dual        L5, 10 and 20 chips   10    1       2      10.00   0
+   Dual        E5a, 20 and 100 chips 10    4       8      40.00   57,344
+   Pilot       L5, 20 chips          20    1       1      10.00   0
+   Pilot       E5a, 100 chips        20    4       4      40.00   57,344
+   Data        E5a, 20 chips         20    1       2      20.00   16,384
+   Data        L5, 10 chips          10    1       1      10.00   0
+   Data        E5b, 4 chips          4     1       1      5.00    0
+   Exhaustive  None                  10    1       8      8.00    0
+   =========== ===================== ===== ======= ====== ======= ==========
+
+A single-channel bin of ``K = 20`` spans 40 frames, 327,680 cycles, so the
+data mode on E5a loses about 5 % and the pilot mode on E5a about 17.5 % of
+the FFT's rate. A dual E5a bin of ``K = 10`` spans 20 frames and loses
+about 35 %. The E5b figure is bound by the arrival of the final plane's
+writes, not by the lanes.
+
 6. Peak Unit
 ============
 
