@@ -1056,8 +1056,8 @@ module tb_comb;
   function automatic void mode_cases();
     comb_bin item;
     int job = 0;
-    int data_lengths[3] = '{4, 10, 20};
-    int table_k[6] = '{10, 1, 5, 6, 7, 9};
+    int data_lengths[4] = '{4, 10, 20, 1};
+    int table_k[9] = '{10, 1, 5, 6, 7, 9, 8, 3, 2};
 
     foreach (data_lengths[c]) begin
       string code = random_code_text(data_lengths[c]);
