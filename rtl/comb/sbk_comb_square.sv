@@ -7,7 +7,7 @@ module sbk_comb_square
   import sbk_comb_pkg::*;
 #(
     localparam int PROD_W     = 2 * HALF_W,
-    localparam int PIECE_W    = 3,
+    localparam int PIECE_W    = 6,
     localparam int PIECES     = (HALF_W + PIECE_W - 1) / PIECE_W,
     localparam int PART_W     = HALF_W + PIECE_W,
     localparam int SUM_W      = PROD_W + 1,
