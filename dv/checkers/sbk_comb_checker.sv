@@ -54,9 +54,9 @@ module sbk_comb_checker
   input logic                                  emit_end,
 
   // stage 1 bank
-  input logic                            bank_valid,
-  input sbk_mode_e                       bank_mode,
-  input sbk_comb_lane_t [ACC_LANES-1:0]  bank_lanes
+  input logic                           bank_valid,
+  input sbk_mode_e                      bank_mode,
+  input sbk_comb_lane_t [ACC_LANES-1:0] bank_lanes
 );
 
   logic                                  result_fire;
@@ -78,10 +78,10 @@ module sbk_comb_checker
   assign order_push_index = order_push_entry[WIN_IDX_W-1:0];
   assign unused_push_seq  = order_push_entry[SEQ_W+WIN_IDX_W-1];
 
-  assign result_fire = result_valid && result_ready;
-  assign phase_fire  = result_fire && (result.kind == RESULT_PHASE);
-  assign oldest_key  = {ctx_seq[oldest_ctx], oldest_ctx};
-  assign held_sets   = SETS_W'($countones(ctx_held));
+  assign result_fire      = result_valid && result_ready;
+  assign phase_fire       = result_fire && (result.kind == RESULT_PHASE);
+  assign oldest_key       = {ctx_seq[oldest_ctx], oldest_ctx};
+  assign held_sets        = SETS_W'($countones(ctx_held));
 
   // last cycle's values
   always_ff @(posedge clk) begin
@@ -179,8 +179,9 @@ module sbk_comb_checker
   assert_read_all_opened :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    hdr_fire && !hdr.tag.noise |=> !read_all || ctx_killed[$past(hdr_ctx)]
-  )
+    hdr_fire && !hdr.tag.noise |=> !read_all || ctx_killed[$past(
+      hdr_ctx
+  )])
   else $error("sbk_comb: read_all high after a header opened a bin");
 
   assert_read_all_idle :
@@ -267,19 +268,19 @@ module sbk_comb_checker
 
   localparam int TABLE_K_MAX = 2 * TABLE_BLOCKS;
 
-  sbk_mode_e                            ctx_mode [CONTEXTS];
-  int                                   ctx_k    [CONTEXTS];
-  int                                   ctx_nd   [CONTEXTS];
-  int                                   ctx_np   [CONTEXTS];
-  logic                                 hdr_in_limits;
-  logic                                 comb_in_range;
-  logic                                 count_matches;
-  int                                   shown_q;
-  int                                   shown_k;
-  int                                   shown_nd;
-  int                                   shown_np;
-  longint                               phase_hypotheses;
-  logic                                 bank_table_clean;
+  sbk_mode_e ctx_mode         [CONTEXTS];
+  int        ctx_k            [CONTEXTS];
+  int        ctx_nd           [CONTEXTS];
+  int        ctx_np           [CONTEXTS];
+  logic      hdr_in_limits;
+  logic      comb_in_range;
+  logic      count_matches;
+  int        shown_q;
+  int        shown_k;
+  int        shown_nd;
+  int        shown_np;
+  longint    phase_hypotheses;
+  logic      bank_table_clean;
 
   always_ff @(posedge clk) begin
     if (hdr_fire) begin
@@ -299,10 +300,11 @@ module sbk_comb_checker
           hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= HALF_PLANES) && (hdr.k <= hdr.data_len)
                        && (hdr.data_len != 0) && (int'(hdr.pilot_len) % int'(hdr.data_len) == 0);
         end
-        MODE_PILOT:      hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= K_MAX);
-        MODE_DATA:       hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= K_MAX) && (hdr.k <= hdr.data_len);
+        MODE_PILOT: hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= K_MAX);
+        MODE_DATA:
+        hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= K_MAX) && (hdr.k <= hdr.data_len);
         MODE_EXHAUSTIVE: hdr_in_limits = (hdr.k >= 1) && (int'(hdr.k) <= TABLE_K_MAX);
-        default:         hdr_in_limits = (hdr.mode == MODE_FULL);
+        default: hdr_in_limits = (hdr.mode == MODE_FULL);
       endcase
     end
   end
@@ -349,8 +351,7 @@ module sbk_comb_checker
       MODE_EXHAUSTIVE: phase_hypotheses = longint'(1) << (shown_k - 1);
       default:         phase_hypotheses = longint'(shown_np);
     endcase
-    count_matches = (longint'(result.hypotheses)
-                  == (phase_hypotheses << ctx_log2_w[shown_ctx]));
+    count_matches = (longint'(result.hypotheses) == (phase_hypotheses << ctx_log2_w[shown_ctx]));
   end
 
   assert_hypothesis_count :

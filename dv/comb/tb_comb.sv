@@ -799,13 +799,7 @@ module tb_comb;
   // one dual bin of a job
   function automatic comb_bin dual_bin(string name, int ctx, int job, int bin, int k, int log2_w,
                                        int w0);
-    comb_bin item = new_item(name, ctx, job, bin, 1'b0);
-    item.mode = MODE_DUAL;
-    item.k = k;
-    item.log2_w = log2_w;
-    item.w0 = w0;
-    item.allocate();
-    return item;
+    return single_bin(name, ctx, job, bin, MODE_DUAL, k, log2_w, w0);
   endfunction
 
   function automatic void plant_some(comb_bin item, int plants, int bits);
@@ -1041,7 +1035,7 @@ module tb_comb;
     end
   endfunction
 
-  // data and exhaustive bins, compared with the model only
+  // one bin of any mode
   function automatic comb_bin single_bin(string name, int ctx, int job, int bin, sbk_mode_e mode,
                                          int k, int log2_w, int w0);
     comb_bin item = new_item(name, ctx, job, bin, 1'b0);

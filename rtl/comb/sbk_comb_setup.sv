@@ -29,40 +29,40 @@ module sbk_comb_setup
   localparam int DIFF_W = EXP_W + 1;
   localparam int PICK_SHIFT = $clog2(SQ_LANES);
 
-  setup_state_e                   state;
-  sbk_bin_hdr_t                   hdr_q;
-  logic                           dual;
-  logic                           data_only;
-  logic                           table_mode;
-  logic         [  SEC_LEN_W-1:0] lanes;
-  logic         [PLANE_IDX_W-1:0] plane;
-  logic         [      EXP_W-1:0] exp_max;
-  logic         [  SEC_LEN_W-1:0] step;
-  logic         [  SEC_LEN_W-1:0] data_pos;
-  code_vec_t                      lead;
-  code_vec_t                      trail;
-  code_vec_t                      upper;
-  code_vec_t                      data_rot;
-  logic         [    TALLY_W-1:0] minus_count;
-  logic         [      SUM_W-1:0] minority_sum;
-  logic         [      SUM_W-1:0] cross_count;
-  logic         [      SUM_W-1:0] data_accesses;
-  logic         [      SUM_W-1:0] phase_hypotheses;
-  logic         [      SUM_W-1:0] phase_accesses;
+  setup_state_e                    state;
+  sbk_bin_hdr_t                    hdr_q;
+  logic                            dual;
+  logic                            data_only;
+  logic                            table_mode;
+  logic         [   SEC_LEN_W-1:0] lanes;
+  logic         [ PLANE_IDX_W-1:0] plane;
+  logic         [       EXP_W-1:0] exp_max;
+  logic         [   SEC_LEN_W-1:0] step;
+  logic         [   SEC_LEN_W-1:0] data_pos;
+  code_vec_t                       lead;
+  code_vec_t                       trail;
+  code_vec_t                       upper;
+  code_vec_t                       data_rot;
+  logic         [     TALLY_W-1:0] minus_count;
+  logic         [       SUM_W-1:0] minority_sum;
+  logic         [       SUM_W-1:0] cross_count;
+  logic         [       SUM_W-1:0] data_accesses;
+  logic         [       SUM_W-1:0] phase_hypotheses;
+  logic         [       SUM_W-1:0] phase_accesses;
 
-  logic                          plane_used;
-  logic        [      EXP_W-1:0] plane_exp;
-  logic signed [     DIFF_W-1:0] exp_diff;
-  logic        [    TALLY_W-1:0] plus_count;
-  logic        [    TALLY_W-1:0] minority;
-  logic        [SECONDARY_W-1:0] step_onehot;
-  logic        [    SEC_LEN_W:0] cross_end;
-  logic                          unused_header;
-  logic        [        K_W-1:0] table_steps;
-  logic        [        K_W-1:0] pilot_half;
-  logic        [        K_W-1:0] steps;
-  logic        [     PICK_W-1:0] table_picks;
-  logic        [TABLE_BLOCKS-2:0] table_mask;
+  logic                            plane_used;
+  logic         [       EXP_W-1:0] plane_exp;
+  logic signed  [      DIFF_W-1:0] exp_diff;
+  logic         [     TALLY_W-1:0] plus_count;
+  logic         [     TALLY_W-1:0] minority;
+  logic         [ SECONDARY_W-1:0] step_onehot;
+  logic         [     SEC_LEN_W:0] cross_end;
+  logic                            unused_header;
+  logic         [         K_W-1:0] table_steps;
+  logic         [         K_W-1:0] pilot_half;
+  logic         [         K_W-1:0] steps;
+  logic         [      PICK_W-1:0] table_picks;
+  logic         [TABLE_BLOCKS-2:0] table_mask;
 
   function automatic code_vec_t place_bit(input code_vec_t vector, input code_vec_t onehot,
                                           input logic value);
@@ -76,12 +76,12 @@ module sbk_comb_setup
   // The codes are rotated from the incoming header, and the channel bit is not used.
   assign unused_header = ^{hdr_q.data_code, hdr_q.channel};
 
-  assign dual       = (hdr_q.mode == MODE_DUAL);
-  assign data_only  = (hdr_q.mode == MODE_DATA);
-  assign table_mode = (hdr_q.mode == MODE_EXHAUSTIVE);
+  assign dual          = (hdr_q.mode == MODE_DUAL);
+  assign data_only     = (hdr_q.mode == MODE_DATA);
+  assign table_mode    = (hdr_q.mode == MODE_EXHAUSTIVE);
 
   // data mode puts its data alignments in the lanes
-  assign lanes = data_only ? hdr_q.data_len : hdr_q.pilot_len;
+  assign lanes         = data_only ? hdr_q.data_len : hdr_q.pilot_len;
   always_comb begin
     plane_exp = '0;
     for (int p = 0; p < PLANES; p++) begin
@@ -187,16 +187,17 @@ module sbk_comb_setup
         lead          <= rotate_code(lead, hdr_q.pilot_len);
         data_accesses <= data_accesses + SUM_W'(hdr_q.data_len);
         if (step == SEC_LEN_W'(pilot_half) - 1'b1) upper <= rotate_code(lead, hdr_q.pilot_len);
-        step          <= (step == SEC_LEN_W'(hdr_q.k) - 1'b1) ? '0 : step + 1'b1;
+        step <= (step == SEC_LEN_W'(hdr_q.k) - 1'b1) ? '0 : step + 1'b1;
       end
 
       // one alignment a cycle
       SETUP_WINDOW: begin
-        bin_setup.flip <= place_bit(bin_setup.flip, step_onehot,
-                                    !data_only && (minus_count > plus_count));
-        bin_setup.data_code  <= place_bit(bin_setup.data_code, step_onehot, data_rot[0]);
+        bin_setup.flip <= place_bit(
+            bin_setup.flip, step_onehot, !data_only && (minus_count > plus_count)
+        );
+        bin_setup.data_code <= place_bit(bin_setup.data_code, step_onehot, data_rot[0]);
         bin_setup.data_start <= place_bit(bin_setup.data_start, step_onehot, data_pos == '0);
-        minority_sum         <= minority_sum + SUM_W'(minority);
+        minority_sum <= minority_sum + SUM_W'(minority);
         if (cross_end >= (SEC_LEN_W + 1)'(hdr_q.data_len)) cross_count <= cross_count + 1'b1;
         minus_count <= minus_count - TALLY_W'(trail[0]) + TALLY_W'(lead[0]);
         lead        <= rotate_code(lead, hdr_q.pilot_len);
@@ -208,10 +209,10 @@ module sbk_comb_setup
 
       // context for the bin
       SETUP_TOTAL: begin
-        bin_setup.tag         <= hdr_q.tag;
-        bin_setup.mode        <= hdr_q.mode;
-        bin_setup.k           <= hdr_q.k;
-        bin_setup.steps       <= steps;
+        bin_setup.tag   <= hdr_q.tag;
+        bin_setup.mode  <= hdr_q.mode;
+        bin_setup.k     <= hdr_q.k;
+        bin_setup.steps <= steps;
         if (hdr_q.mode == MODE_PILOT) bin_setup.data_code <= upper;
         bin_setup.table_picks <= table_picks;
         bin_setup.table_mask  <= table_mask;
@@ -219,9 +220,9 @@ module sbk_comb_setup
         bin_setup.w0          <= hdr_q.w0;
         bin_setup.np          <= table_mode ? SEC_LEN_W'(ACC_LANES) : lanes;
         bin_setup.last_round  <= table_mode ? '0 : ROUND_W'((lanes - 1'b1) >> $clog2(ACC_LANES));
-        bin_setup.pilot_code <= hdr_q.pilot_code;
-        bin_setup.hypotheses <= COUNT_W'(phase_hypotheses) << hdr_q.log2_w;
-        bin_setup.accesses   <= COUNT_W'(phase_accesses) << hdr_q.log2_w;
+        bin_setup.pilot_code  <= hdr_q.pilot_code;
+        bin_setup.hypotheses  <= COUNT_W'(phase_hypotheses) << hdr_q.log2_w;
+        bin_setup.accesses    <= COUNT_W'(phase_accesses) << hdr_q.log2_w;
         if (hdr_q.tag.noise) begin
           bin_setup.exp_base <= (EXP_BASE_W'(hdr_q.plane_exp[0]) <<< 1) -
               EXP_BASE_W'(LOG2_NP) + EXP_BASE_W'(FLOAT_OFFSET);

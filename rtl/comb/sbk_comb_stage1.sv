@@ -6,10 +6,10 @@ module sbk_comb_stage1
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int LANE_IDX_W = $clog2(ACC_LANES),
-  localparam int ALIGN_IDX_W = $clog2(ALIGN_PICKS),
-  localparam int TABLE_IDX_W = TABLE_BLOCKS - 1,
-  localparam int TABLE_BIT_W = $clog2(TABLE_IDX_W),
+  localparam int                  LANE_IDX_W     = $clog2(ACC_LANES),
+  localparam int                  ALIGN_IDX_W    = $clog2(ALIGN_PICKS),
+  localparam int                  TABLE_IDX_W    = TABLE_BLOCKS - 1,
+  localparam int                  TABLE_BIT_W    = $clog2(TABLE_IDX_W),
   localparam logic [LANE_IDX_W:0] ALIGN_ROUND_UP = (LANE_IDX_W + 1)'(ALIGN_PICKS - 1)
 ) (
   input logic                         clk,
@@ -110,9 +110,9 @@ module sbk_comb_stage1
   assign op_pop        = issue && block_last && round_last;
 
   // Rounds start from the unrotated codes, so no reload cycle is needed.
-  assign pilot_now = (block == '0) ? op_pilot_code : pilot_rot;
-  assign data_now  = (block == '0) ? op_data_code : data_rot;
-  assign start_now = (block == '0) ? op_data_start : start_rot;
+  assign pilot_now     = (block == '0) ? op_pilot_code : pilot_rot;
+  assign data_now      = (block == '0) ? op_data_code : data_rot;
+  assign start_now     = (block == '0) ? op_data_start : start_rot;
 
   // The pilot operand carries R_(5+t) to the B table in exhaustive mode.
   always_comb begin
@@ -128,7 +128,7 @@ module sbk_comb_stage1
   assign data_block   = op_split ? block + op_steps : block;
   assign op_pilot_off = (op_mode == MODE_DATA) || (op_table && (pilot_block >= op_k));
   assign op_data_off  = op_split && (data_block >= op_k);
-  assign lanes_left  = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
+  assign lanes_left   = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
 
   // lanes and picks of this round
   always_comb begin
@@ -211,7 +211,7 @@ module sbk_comb_stage1
         else mask_negate[l] <= !op_split && data_now[ACC_LANES*round+l];
         mask_take[l]  <= !op_split || (data_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l]);
         mask_start[l] <= !op_table && !op_split && start_now[ACC_LANES*round+l];
-        mask_flip[l]     <= op_flip[ACC_LANES*round+l];
+        mask_flip[l]  <= op_flip[ACC_LANES*round+l];
       end
     end
   end

@@ -6,11 +6,11 @@ module sbk_comb_stage2
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int LANE_IDX_W  = $clog2(ACC_LANES),
-  localparam int SQ_IDX_W    = $clog2(SQ_LANES),
-  localparam int ENTRY_W     = TABLE_BLOCKS - 1,
-  localparam int CREDIT_W    = $clog2(RESULT_SLOTS + 1),
-  localparam int DELAY       = SQUARE_LATENCY + FLOAT_LATENCY + TREE_LEVELS
+  localparam int LANE_IDX_W = $clog2(ACC_LANES),
+  localparam int SQ_IDX_W   = $clog2(SQ_LANES),
+  localparam int ENTRY_W    = TABLE_BLOCKS - 1,
+  localparam int CREDIT_W   = $clog2(RESULT_SLOTS + 1),
+  localparam int DELAY      = SQUARE_LATENCY + FLOAT_LATENCY + TREE_LEVELS
 ) (
   input logic                         clk,
   input logic                         rst_n,
@@ -115,19 +115,19 @@ module sbk_comb_stage2
   // Picked lanes and table entries
   // ===========================================================================
 
-  logic                                            pick_go;
-  pick_meta_t                                      pick_meta;
-  sbk_comb_sum_t                                   pick_sum;
-  logic signed    [    EXP_BASE_W-1:0]             pick_exp;
-  logic           [                 K_W-1:0]       pick_k;
-  sbk_comb_lane_t [       ACC_LANES-1:0]           pick_lane;
-  sbk_comb_sum_t  [    TABLE_GROUPS-1:0]           pick_table;
-  logic           [    TABLE_GROUPS-1:0]           pick_table_neg;
-  logic           [  ACC_LANES-1:0][LANE_IDX_W-1:0] pick_index;
-  logic           [TABLE_GROUPS-1:0][ENTRY_W-1:0]   table_entry;
-  logic           [TABLE_GROUPS-1:0]               table_neg;
-  base_t                                           pick_base;
-  logic                                            bank_aligned;
+  logic                                              pick_go;
+  pick_meta_t                                        pick_meta;
+  sbk_comb_sum_t                                     pick_sum;
+  logic signed    [  EXP_BASE_W-1:0]                 pick_exp;
+  logic           [         K_W-1:0]                 pick_k;
+  sbk_comb_lane_t [   ACC_LANES-1:0]                 pick_lane;
+  sbk_comb_sum_t  [TABLE_GROUPS-1:0]                 pick_table;
+  logic           [TABLE_GROUPS-1:0]                 pick_table_neg;
+  logic           [   ACC_LANES-1:0][LANE_IDX_W-1:0] pick_index;
+  logic           [TABLE_GROUPS-1:0][   ENTRY_W-1:0] table_entry;
+  logic           [TABLE_GROUPS-1:0]                 table_neg;
+  base_t                                             pick_base;
+  logic                                              bank_aligned;
 
   always_ff @(posedge clk) begin
     if (!rst_n) pick_go <= 1'b0;
@@ -158,9 +158,9 @@ module sbk_comb_stage2
   always_comb begin
     case (bank_mode)
       MODE_DUAL, MODE_DATA:
-        pick_base = base_t'({bank_round, LANE_IDX_W'(0)}) | base_t'(ALIGN_PICKS * int'(pick));
+      pick_base = base_t'({bank_round, LANE_IDX_W'(0)}) | base_t'(ALIGN_PICKS * int'(pick));
       MODE_EXHAUSTIVE: pick_base = base_t'(pick) << SQ_IDX_W;
-      default:         pick_base = base_t'({bank_round, LANE_IDX_W'(0)});
+      default: pick_base = base_t'({bank_round, LANE_IDX_W'(0)});
     endcase
   end
 
@@ -195,17 +195,17 @@ module sbk_comb_stage2
   // Pilot correlation, data sums and table entries
   // ===========================================================================
 
-  logic                                          part_go;
-  pick_meta_t                                    part_meta;
-  logic signed   [   EXP_BASE_W-1:0]             part_exp;
-  logic          [       SQ_IDX_W:0]             part_table_lanes;
-  sbk_comb_sum_t [    ACC_LANES-1:0]             part_pilot;
-  sbk_comb_sum_t [  ALIGN_PICKS-1:0]             part_same;
-  sbk_comb_sum_t [  ALIGN_PICKS-1:0]             part_differ;
-  sbk_comb_sum_t [ TABLE_GROUPS-1:0]             part_table;
-  logic          [    ACC_LANES-1:0]             part_valid;
-  logic          [    ACC_LANES-1:0]             part_flip;
-  logic          [  ALIGN_PICKS-1:0]             part_cross;
+  logic                             part_go;
+  pick_meta_t                       part_meta;
+  logic signed   [  EXP_BASE_W-1:0] part_exp;
+  logic          [      SQ_IDX_W:0] part_table_lanes;
+  sbk_comb_sum_t [   ACC_LANES-1:0] part_pilot;
+  sbk_comb_sum_t [ ALIGN_PICKS-1:0] part_same;
+  sbk_comb_sum_t [ ALIGN_PICKS-1:0] part_differ;
+  sbk_comb_sum_t [TABLE_GROUPS-1:0] part_table;
+  logic          [   ACC_LANES-1:0] part_valid;
+  logic          [   ACC_LANES-1:0] part_flip;
+  logic          [ ALIGN_PICKS-1:0] part_cross;
 
   always_ff @(posedge clk) begin
     if (!rst_n) part_go <= 1'b0;
@@ -246,11 +246,11 @@ module sbk_comb_stage2
   // Hypotheses
   // ===========================================================================
 
-  logic                         trial_go;
-  pick_meta_t                   trial_meta;
-  logic signed [EXP_BASE_W-1:0] trial_exp;
-  sbk_comb_sum_t [SQ_LANES-1:0] trial_value;
-  logic          [SQ_LANES-1:0] trial_valid;
+  logic                           trial_go;
+  pick_meta_t                     trial_meta;
+  logic signed   [EXP_BASE_W-1:0] trial_exp;
+  sbk_comb_sum_t [  SQ_LANES-1:0] trial_value;
+  logic          [  SQ_LANES-1:0] trial_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) trial_go <= 1'b0;
@@ -280,8 +280,8 @@ module sbk_comb_stage2
     always_comb begin
       case (part_meta.mode)
         MODE_DUAL, MODE_DATA: begin
-          left     = part_pilot[SLOT];
-          right    = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
+          left = part_pilot[SLOT];
+          right = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
           subtract = FIRST_NEG ^ part_flip[SLOT];
           valid    = part_valid[SLOT] && ((PAIR < 2) || part_cross[SLOT])
                   && ((part_meta.mode == MODE_DUAL) || (PAIR == 0) || (PAIR == 2));
@@ -408,9 +408,9 @@ module sbk_comb_stage2
     end
   end
 
-  assign root      = node[1];
-  assign tree_go   = go_delay[DELAY-1];
-  assign tree_meta = meta_delay[DELAY-1];
+  assign root                = node[1];
+  assign tree_go             = go_delay[DELAY-1];
+  assign tree_meta           = meta_delay[DELAY-1];
 
   assign offered.valid       = root.valid;
   assign offered.combination = combination_of(tree_meta.mode, tree_meta.base, root.lane);
