@@ -138,6 +138,7 @@ module sbk_comb_stage1
       default:              round_picks = PICK_W'(1);  // a round fits the squaring lanes
     endcase
   end
+
   assign lanes_used  = (lanes_left > (SEC_LEN_W + 1)'(ACC_LANES)) ? (LANE_IDX_W + 1)'(ACC_LANES)
                                                                   : (LANE_IDX_W + 1)'(lanes_left);
 

@@ -127,6 +127,7 @@ module sbk_comb_stage2
   logic           [TABLE_GROUPS-1:0][   ENTRY_W-1:0] table_entry;
   logic           [TABLE_GROUPS-1:0]                 table_neg;
   base_t                                             pick_base;
+  base_t                                             round_base;
   logic                                              bank_aligned;
 
   always_ff @(posedge clk) begin
@@ -155,13 +156,12 @@ module sbk_comb_stage2
     end
   end
 
+  assign round_base = base_t'({bank_round, LANE_IDX_W'(0)});
+
   always_comb begin
-    case (bank_mode)
-      MODE_DUAL, MODE_DATA:
-      pick_base = base_t'({bank_round, LANE_IDX_W'(0)}) | base_t'(ALIGN_PICKS * int'(pick));
-      MODE_EXHAUSTIVE: pick_base = base_t'(pick) << SQ_IDX_W;
-      default: pick_base = base_t'({bank_round, LANE_IDX_W'(0)});
-    endcase
+    if (bank_mode == MODE_EXHAUSTIVE) pick_base = base_t'(pick) << SQ_IDX_W;
+    else if (bank_aligned) pick_base = round_base | base_t'(ALIGN_PICKS * int'(pick));
+    else pick_base = round_base;
   end
 
   always_ff @(posedge clk) begin
