@@ -36,13 +36,20 @@ instances of ``sbk_clock_gate`` and synchronizers of ``sbk_sync``.
 
 A slot is one Doppler bin of one job, or the job's noise pass. The
 scheduler issues a job's slots in order: the noise pass, then bins 0 to
-``B - 1``. It issues a slot command as soon as the sequencer accepts it,
-and the sequencer accepts the next command when it can start that slot's
-first frame. Each command carries the bin's carrier word ``f0 + b df`` and
-rate word ``r0 + b dr``, formed by one addition per bin. ``new_job`` is set
-on the first bin command after a noise pass or after another job's slot,
-and the sequencer then transforms the job's replicas before that bin's
-first inverse frame.
+``B - 1``, and slots of different jobs may alternate. The sequencer
+accepts a bin of the job it is running once the running bin's forward
+frames are issued, and any other command only when it holds no slot. It
+reports ``busy`` while a slot issues frames and ``waiting`` while a second,
+speculative slot waits behind it. The scheduler offers a bin of the running
+job only while no slot waits, and any other command only while the
+sequencer is not busy, so an offered command is taken at the next slot
+boundary. Each command carries the bin's carrier word ``f0 + b df`` and
+rate word ``r0 + b dr``, formed by one addition per bin.
+
+``new_job`` is set on a bin command unless the last command taken was a bin
+of the same job that no kill has hit since. The sequencer then transforms
+the job's replicas before that bin's first inverse frame, so a bin never
+depends on the slots of other jobs that ran before it.
 
 2.2 Frame order
 ---------------
@@ -54,18 +61,27 @@ the sequencer issues::
 
 where ``Fk`` is the forward frame of block ``k`` and ``Ik`` is the pair of
 inverse frames of block ``k``, data then pilot. A single-channel bin has
-one inverse frame per block. When the next slot command belongs to the same
+one inverse frame per block, on the channel of section 8.1 of the datapath
+specification. When the next slot command belongs to the same
 job, its ``F0`` and ``F1`` take the places of ``FK`` and ``F(K+1)``, that
 is, they are interleaved before ``I(K-1)`` and after it. Two
 signal-spectrum buffers suffice because ``F(k+2)`` overwrites the buffer
 that ``Ik`` has finished reading.
 
+A full-code-space bin has the same order with ``B`` blocks in place of
+``K``. With both channels each ``Ik`` is a data and a pilot inverse frame,
+as in dual mode, and otherwise it is one inverse frame on the channel that
+the descriptor's channel bit names. This gives ``2B`` frames per bin on one
+channel and ``3B`` with both.
+
 The noise pass issues the noise-code frame, ``F0`` of bin 0 and one data
 inverse frame against the noise spectrum. A bin command with ``new_job``
-then issues the replica of each channel in use (data and pilot in dual
-mode, the pilot alone in pilot mode), each after the last inverse frame
-that reads the half of the code-spectrum store that it overwrites. An inverse frame starts only when its spectrum buffer
-is completely written.
+then issues the replica of each channel in use, each after the last
+inverse frame that reads the half of the code-spectrum store that it
+overwrites. Dual mode and the full-code-space mode with both channels
+transform the data and the pilot replica, and every other mode transforms
+the replica of its one channel. An inverse frame starts only when its
+spectrum buffer is completely written.
 
 2.3 FFT
 -------
@@ -148,11 +164,29 @@ output order and read in natural order for the inverse frame.
 
 Inverse outputs pass the window filter and are written to the combiner's
 plane for the block and channel, in FFT output order. Only FFT lanes 0 and
-2 can carry lags below ``N_P``, so there are two write ports. During the
+2 can carry lags below ``N_P``, so there are two write ports. Lane 0 of
+beat ``c`` carries lag ``bitrev(4c)``, which is below ``N_P / 2``, and lane 2
+carries the same lag plus ``N_P / 2``. During the
 noise pass every lag below ``N_P`` is written to plane 0 with its lag as
 index and ``wr_final`` set, and the combiner sums it instead of storing it.
 The noise pass sends a bin header too, with ``tag.noise`` set and the
 inverse frame's exponent as plane 0's exponent.
+
+A full-code-space bin keeps every lag below ``N_P`` (``w0 = 0`` and ``W =
+N_P``), so each beat writes both ports, with the lag as window index.
+``wr_final`` marks the bin's last inverse frame. The writes of every frame
+carry the fields below, which only the full-code-space path of the
+combiner uses.
+
+.. table:: Frame fields of the plane writes
+
+   ============= ====== =====================================================
+   Signal        Width  Meaning
+   ============= ====== =====================================================
+   wr_exponent   7      Output exponent ``e`` of the inverse frame
+   wr_block      5      Block number of the frame
+   wr_first      1      First beat of the frame
+   ============= ====== =====================================================
 
 4.4 Interlock
 -------------
@@ -160,10 +194,21 @@ inverse frame's exponent as plane 0's exponent.
 Every plane exponent of a bin is known once its last inverse frame can
 start, because each follows from recorded maxima and schedules. The
 sequencer sends the bin header with the plane exponents then, before the
-first write to the bin's final plane. The combiner keeps two header sets,
+first write to the bin's final plane. A full-code-space bin sends its
+header when its first inverse frame starts, because the combiner must know
+the mode before block 0 arrives, and each frame's exponent then travels
+with its writes. The combiner keeps two header sets,
 and ``hdr_ready`` falls when both are in use. Within a job, the ``i``-th window write of a
 bin, counted in FFT output order on any plane, waits until the combiner has
 read ``i + 1`` phases of the previous bin, or ``read_all`` is high.
+A full-code-space bin restarts every running sum with block 0, so its
+header is held like the first header of a job until ``read_all`` is high,
+and ``read_all`` stays low from the cycle after the combiner takes the
+header until the bin's results and bin end have left. The next bin's first
+write therefore waits for the whole previous bin. Because results leave at
+one a cycle, the last frame's writes are taken at half the FFT rate, and
+this costs about ``N/4`` cycles per bin, one frame time against ``2B`` or
+``3B`` frames.
 ``read_count`` counts the phases read of the oldest open bin one at a time,
 and returns to 0 in the cycle after that bin closes, when the next open bin
 becomes the oldest. A bin opens when the combiner takes its header, and
@@ -184,6 +229,12 @@ output. A source cut short finishes its frame with zeros under the killed
 flag, because frames are atomic. Commands accepted after the pulse are
 unaffected. A killed bin counts as read in both interlocks from the pulse
 onward, and the combiner and peak unit drop its results.
+
+The peak unit keeps the last kill of each context as a filter for results
+still on their way. A kill with bin 255 names no work and only replaces
+that filter. The scheduler sends one right after it kills a speculative
+bin for a priority job, because that bin has produced no result and will
+run again later under the same tag.
 
 5. Combiner
 ===========
@@ -275,6 +326,34 @@ the FFT's rate. A dual E5a bin of ``K = 10`` spans 20 frames and loses
 about 35 %. The E5b figure is bound by the arrival of the final plane's
 writes, not by the lanes.
 
+5.3 Full code space
+-------------------
+
+A full-code-space bin takes the header, every plane write and the bin end
+while it is open, and uses the planes as banks of running sums and of
+pending first blocks of ``K = 2`` pairs. Lag ``n`` lies in the plane below
+at address ``n mod (N_P / 8)``, which is ``W_MAX`` words at both sizes.
+
+.. table:: Full-code-space banks
+
+   ========== ====================== ========================================
+   Planes     Content                Plane of lag ``n``
+   ========== ====================== ========================================
+   0 to 7     Mantissas ``M[n]``     ``floor(8 n / N_P)``
+   8 to 15    Pending block ``2m``   ``8 + floor(8 n / N_P)``
+   16 to 19   Unused
+   ========== ====================== ========================================
+
+Each lag is a read-modify-write with the lazy rescale of section 13.3 of
+the datapath specification. The two lags of a beat lie in planes ``q`` and
+``q + 4``, and ``q`` steps through all four values on consecutive beats.
+The write-back follows the read by 18 cycles, so an unbroken stream never
+reads a plane that is being written, and a read that would meet a
+write-back is held for one cycle. The last frame turns each new sum into
+its statistic and sends the phase results in FFT output order at one a
+cycle, once the windowed modes have no result left to send, and then the
+bin end with the counts of section 13.4.
+
 6. Peak Unit
 ============
 
@@ -290,16 +369,58 @@ record.
 
 Each context has a queue of four descriptors. An entry is allocated at
 submission and freed when its record has been accepted by the registers.
-The scheduler serves one job at a time, taking contexts in turn. On a
-discard it kills the job's later bins, issues the discarded slot again
-with the safe schedule, and then the later bins. After the last bin
-commits it ends the job.
+A job engine per context holds the descriptor of the context's running job,
+its next slot, its committed bins and its timeout, so the slots of up to
+four jobs alternate under the rules of the interface specification. One
+job begins at a time: its descriptor is read from the queue and the peak
+unit receives the job start. Bins commit in index order within a job. On
+a discard the engine kills the job's later bins, issues the discarded slot
+again with the safe schedule, and then the later bins. A command of the
+context that was offered before the kill and taken after it is killed
+again. After the last bin commits the engine ends the job.
+
+A priority job that becomes ready while a speculative bin of another
+context waits in the sequencer kills that bin at once and gives back its
+credit. The bin runs again with the context's next slot. The job ends of
+all contexts and the flushed entries share the one end port of the peak
+unit, and a context has at most one record in flight.
 
 8. Registers
 ============
 
-The registers decode APB, hold the descriptor staging words, pass
-submissions to the scheduler and wait for its answer, write code words to
-the sequencer, pass capture commands to the ingest, and keep each
-context's most recent record and record count. A written record sets the
-context's interrupt status bit.
+The registers decode APB, hold the descriptor staging words and the
+context setup, pass submissions to the scheduler and wait for its answer,
+write code words to the sequencer, pass capture commands to the ingest,
+and write every record into its context's result ring. ``sbk_regs`` holds
+the register file and the ring state, ``sbk_regs_ring_rx`` the on-chip
+rings of the receiver build and ``sbk_regs_ring_ax`` the AXI4 ring writer
+of the offload build.
+
+An access is decoded from the APB inputs in its first cycle, and the
+decode is registered. Reads and context-block writes take effect in the
+next cycle from the registered decode, so the read multiplexer and the
+write enables start from registers, and the read data is registered onto
+PRDATA. Global writes take effect in the first cycle.
+
+The context setup reaches the scheduler as ``sbk_ctx_cfg_t`` per context,
+with a weight of 0 passed on as 1. An ABORT write sets a pending bit, and
+pending aborts are offered to the scheduler one at a time, lowest context
+first, with ``abort_valid`` held until ``abort_ready``. A submission to a
+context with an abort pending is held back until the abort is taken.
+``ring_room`` is registered and is high when the context's ring would
+still have a free entry after the record being written, if any, and no
+ring error is latched. ``held`` is the latched ring error. ``slot_valid``
+pulses count SLOT_COUNT.
+
+A record on the record interface starts a ring write when no other write
+is in flight and its ring is not full. The registers raise ``ready`` only
+when the entry has been written or its write has failed, so the peak unit
+holds the record until then and the scheduler frees the queue entry after
+the ring write. The ring writer of the receiver build stages one word a
+cycle into the ring RAM (``sbk_ram_sp``, 4 contexts by 8 entries by 32
+words), and an APB read of the ring window takes the RAM port for one
+cycle, during which the staged word waits. The writer of the offload build
+computes the entry address, then drives the address and the first data
+beat together and advances each channel on its own handshake, and waits
+for the write response. It issues no write for 4,096 cycles after reset
+and drops any response meanwhile.

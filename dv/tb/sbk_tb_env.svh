@@ -8,11 +8,13 @@ class sbk_env;
   sbk_axi_memory        axi;
   sbk_fe_driver         fe;
   sbk_scoreboard        sb;
+  sbk_rings             rings;
   bit                   offload;
 
   sbk_code_set          code_sets[CODE_SETS];
   int                   next_job[CTX];
   int                   record_count[CTX];
+  int                   lost_records[CTX];
   bit [39:0]            next_base;
   longint unsigned      record_limit = 64'd20_000_000;
 
@@ -24,6 +26,7 @@ class sbk_env;
     sb  = new();
     if (offload) axi = new(axi_vif, sys);
     else         fe  = new(fe_vif, sys);
+    rings = new(sys, apb, axi, offload);
     next_base = 40'h08_0000_0000 + 40'($urandom_range(4095, 0));
   endfunction
 
@@ -58,7 +61,14 @@ class sbk_env;
     if (value[7:0] !== 8'(LOG2_N) || value[15:8] !== 8'(LOG2_W_MAX) || value[16] !== offload)
       `SBK_ERROR(("BUILD reads 0x%08h, expected log2 N %0d, log2 W max %0d, build %0d",
                   value, LOG2_N, LOG2_W_MAX, offload));
-    apb.write_ok(REG_IRQ_ENABLE, 32'hF);
+    software_setup();
+  endtask
+
+  // Rings and interrupts as a driver sets them up after every core reset
+  task automatic software_setup(int ring_log2 = -1, bit [CTX-1:0] irq_enable = '1);
+    rings.setup_all(ring_log2);
+    rings.irq_enable = irq_enable;
+    apb.write_ok(REG_IRQ_ENABLE, 32'(irq_enable));
   endtask
 
   // State that a core reset returns to reset values
@@ -66,10 +76,14 @@ class sbk_env;
     foreach (code_sets[s]) code_sets[s] = null;
     foreach (next_job[c]) next_job[c] = 0;
     foreach (record_count[c]) record_count[c] = 0;
+    foreach (lost_records[c]) lost_records[c] = 0;
     for (int c = 0; c < CTX; c++) sb.pending[c].delete();
     sbk_hub::records.delete();
     sbk_hub::results.delete();
     sbk_hub::bin_events.delete();
+    sbk_hub::slots.delete();
+    sbk_hub::plane_headers.delete();
+    rings.forget();
     if (offload) axi.flush();
   endfunction
 
@@ -252,66 +266,53 @@ class sbk_env;
     expected_combination(job, signal, tier);
   endfunction
 
-  // Lowest hypothesis index whose chips equal the signal's, up to one sign.
-  // Short K can leave several alignments with the same chips, and ties keep
-  // the lowest index. The sign pairs of one alignment are taken as adjacent
-  // indices, as the transaction model numbers them.
+  // Lowest hypothesis index equivalent to the signal, that is with the same
+  // chips over the K blocks up to one overall sign. Equivalent hypotheses tie
+  // on every sample and the tie keeps the lowest index. Sign pairs are taken
+  // in the order of the combiner's hypothesis index.
   function void expected_combination(sbk_job job, sbk_signal signal, longint tier);
-    int n_data;
-    int n_pilot;
-    int k_blocks;
-    int true_pilot[K_MAX];
-    int true_data[K_MAX];
-    int pairs_a[4];
-    int pairs_b[4];
-    int pair_count;
+    sbk_mode_e mode;
+    int        n_data;
+    int        n_pilot;
+    int        k_blocks;
+    int        injected[2 * K_MAX];
+    int        candidate[2 * K_MAX];
+    int        count;
+    bit [1:0]  pair_bits[4];
+    int        pair_count;
 
+    mode     = sbk_mode_e'(job.cfg.mode);
     n_data   = signal.data_code.secondary_length();
     n_pilot  = signal.pilot_code.secondary_length();
     k_blocks = int'(job.cfg.k);
+    foreach (injected[i]) injected[i] = 0;
     for (int k = 0; k < k_blocks; k++) begin
-      true_pilot[k] = signal.pilot_code.secondary_chip(sbk_signal::modulo(tier + k, n_pilot));
-      true_data[k]  = signal.data_code.secondary_chip(sbk_signal::modulo(tier + k, n_data))
-                    * signal.nav_sign(sbk_signal::floor_div(tier + k, n_data));
+      injected[k]            = signal.pilot_code.secondary_chip(sbk_signal::modulo(tier + k, n_pilot));
+      injected[k_blocks + k] = signal.data_code.secondary_chip(sbk_signal::modulo(tier + k, n_data))
+                             * signal.nav_sign(sbk_signal::floor_div(tier + k, n_data));
     end
+    count = (mode == MODE_DUAL) ? 2 * k_blocks : k_blocks;
 
-    pairs_a    = '{1, -1, 1, -1};
-    pairs_b    = '{1, -1, -1, 1};
-    pair_count = (job.cfg.mode == MODE_DUAL) ? 4 : 1;
+    // bits 17:16 of (+1, +1), (-1, -1), (+1, -1), (-1, +1)
+    pair_bits  = '{2'b00, 2'b11, 2'b10, 2'b01};
+    pair_count = (mode == MODE_DUAL) ? 4 : 1;
     job.truth.combination = '0;
     job.truth.crossing    = 1'b0;
 
     for (int q = 0; q < n_pilot; q++) begin
       for (int pair = 0; pair < pair_count; pair++) begin
-        int d;
-        bit crossing;
-        bit same;
-        bit opposite;
-        d        = q % n_data;
-        crossing = (d + k_blocks - 1 >= n_data);
+        bit [31:0] combination;
+        bit        crossing;
+        crossing = (q % n_data + k_blocks - 1 >= n_data);
         if (pair >= 2 && !crossing) continue;
-        same     = 1'b1;
-        opposite = 1'b1;
-        for (int k = 0; k < k_blocks; k++) begin
-          int pilot_chip;
-          int data_chip;
-          pilot_chip = signal.pilot_code.secondary_chip((q + k) % n_pilot);
-          same     &= (pilot_chip == true_pilot[k]);
-          opposite &= (pilot_chip == -true_pilot[k]);
-          if (job.cfg.mode == MODE_DUAL) begin
-            data_chip = (d + k < n_data) ? pairs_a[pair] * signal.data_code.secondary_chip(d + k)
-                                         : pairs_b[pair] * signal.data_code.secondary_chip(d + k - n_data);
-            same     &= (data_chip == true_data[k]);
-            opposite &= (data_chip == -true_data[k]);
-          end
-        end
-        if (same || opposite) begin
-          job.truth.combination[15:0] = 16'(q);
-          if (job.cfg.mode == MODE_DUAL) begin
-            job.truth.combination[16] = (pairs_a[pair] < 0);
-            job.truth.combination[17] = (pairs_b[pair] < 0);
-          end
-          job.truth.crossing = crossing;
+        combination        = '0;
+        combination[15:0]  = 16'(q);
+        combination[17:16] = pair_bits[pair];
+        void'(sbk_scoreboard::hypothesis_chips(signal.data_code, signal.pilot_code, mode, k_blocks,
+                                               combination, candidate));
+        if (sbk_scoreboard::distance_up_to_sign(injected, candidate, count) == 0) begin
+          job.truth.combination = combination;
+          job.truth.crossing    = crossing;
           return;
         end
       end
@@ -366,23 +367,24 @@ class sbk_env;
   // Records
   // ===========================================================================
 
+  // Next record from the rings, compared with the model. The copy carried on
+  // record_bus is a cross-check only.
   task automatic wait_record(output sbk_job job);
-    longint unsigned begin_cycle;
-    sbk_record_t     record;
+    bit [31:0]       words[RECORD_WORDS];
+    int              ctx;
     longint unsigned cycle;
-    begin_cycle = sbk_hub::core_cycle;
-    while (sbk_hub::records.size() == 0) begin
-      @(posedge sys.core_clk);
-      if (sbk_hub::core_cycle - begin_cycle > record_limit)
-        $fatal(1, "%s: no record within %0d core cycles, %0d jobs outstanding",
-               sb.test_name, record_limit, sb.outstanding());
-    end
-    record = sbk_hub::records.pop_front();
-    cycle  = sbk_hub::core_cycle;
-    void'(sb.check_record(record, cycle, job));
+
+    rings.wait_any(record_limit, ctx);
+    if (ctx < 0)
+      $fatal(1, "%s: no record within %0d core cycles, %0d jobs outstanding",
+             sb.test_name, record_limit, sb.outstanding());
+    rings.take(ctx, words);
+    cycle = sbk_hub::core_cycle;
+    void'(sb.check_words(ctx, words, cycle, job));
+    cross_check_bus(ctx, words);
     if (job == null) return;
     record_count[job.ctx]++;
-    check_record_registers(job);
+    check_record_count(job.ctx);
     sb.drop_results(job);
   endtask
 
@@ -391,44 +393,43 @@ class sbk_env;
     repeat (count) wait_record(job);
   endtask
 
-  // RECORD_COUNT, RECORD0-31 and the interrupt of the record's context. A
-  // record that already differs from the model is compared with the bus copy,
-  // so each fault is reported once.
-  task automatic check_record_registers(sbk_job job);
-    bit [15:0] block;
-    bit [31:0] value;
-    bit        newer;
-    block = CTX_BASE + CTX_STRIDE * 16'(job.ctx);
-    repeat (4) @(posedge sys.core_clk);
-
-    apb.read_ok(REG_IRQ_STATUS, value);
-    if (!value[job.ctx]) `SBK_ERROR(("IRQ_STATUS 0x%0h lacks ctx %0d after its record", value, job.ctx));
-    if (sys.irq[job.ctx] !== 1'b1) `SBK_ERROR(("irq[%0d] is %b after a record with the interrupt enabled",
-                                                job.ctx, sys.irq[job.ctx]));
-
-    apb.read_ok(block + CTX_RECORD_COUNT, value);
-    newer = 1'b0;
-    foreach (sbk_hub::records[i]) newer |= (sbk_hub::records[i].ctx == 2'(job.ctx));
-    if (!newer && value !== 32'(record_count[job.ctx]))
-      `SBK_ERROR(("ctx %0d RECORD_COUNT %0d, expected %0d", job.ctx, value, record_count[job.ctx]));
-
-    for (int w = 0; w < RECORD_WORDS && !newer; w++) begin
-      apb.read_ok(block + CTX_RECORD + 16'(4 * w), value);
-      foreach (sbk_hub::records[i]) newer |= (sbk_hub::records[i].ctx == 2'(job.ctx));
-      if (!newer && job.matched && value !== job.expected[w])
-        `SBK_ERROR(("%s: seed %0d ctx %0d job %0d RECORD%0d reads 0x%08h, model 0x%08h",
-                    sb.test_name, sb.seed, job.ctx, job.number, w, value, job.expected[w]));
-      if (!newer && !job.matched && value !== job.got[w])
-        `SBK_ERROR(("%s: ctx %0d job %0d RECORD%0d reads 0x%08h, the record bus carried 0x%08h",
-                    sb.test_name, job.ctx, job.number, w, value, job.got[w]));
+  function void cross_check_bus(int ctx, bit [31:0] words[RECORD_WORDS]);
+    bit [31:0] bus[RECORD_WORDS];
+    foreach (sbk_hub::records[i]) begin
+      if (sbk_hub::records[i].ctx != 2'(ctx)) continue;
+      sbk_scoreboard::record_words(sbk_hub::records[i], bus);
+      sbk_hub::records.delete(i);
+      for (int w = 0; w < RECORD_WORDS; w++)
+        if (bus[w] !== words[w]) begin
+          `SBK_ERROR(("%s: ctx %0d ring entry word %0d is 0x%08h, record_bus carried 0x%08h",
+                      sb.test_name, ctx, w, words[w], bus[w]));
+          break;
+        end
+      return;
     end
+    `SBK_ERROR(("%s: ctx %0d ring entry with no record on record_bus", sb.test_name, ctx));
+  endfunction
 
-    // clear the interrupt status bit
-    apb.write_ok(REG_IRQ_STATUS, 32'(1 << job.ctx));
-    foreach (sbk_hub::records[i]) newer |= (sbk_hub::records[i].ctx == 2'(job.ctx));
-    apb.read_ok(REG_IRQ_STATUS, value);
-    if (!newer && value[job.ctx]) `SBK_ERROR(("IRQ_STATUS bit %0d stays set after its W1C write", job.ctx));
-    if (!newer && sys.irq[job.ctx] !== 1'b0) `SBK_ERROR(("irq[%0d] stays high after its W1C write", job.ctx));
+  // Record left on record_bus by a job whose ring write failed
+  function bit drop_bus_record(int ctx);
+    foreach (sbk_hub::records[i])
+      if (sbk_hub::records[i].ctx == 2'(ctx)) begin
+        sbk_hub::records.delete(i);
+        return 1'b1;
+      end
+    return 1'b0;
+  endfunction
+
+  // RECORD_COUNT of a context once its ring is read to the head
+  task automatic check_record_count(int ctx);
+    bit [31:0] value;
+    bit [15:0] now_head;
+    // whether a failed ring write counts is left open, so such a context is skipped
+    if (rings.head[ctx] != rings.tail[ctx] || lost_records[ctx] != 0) return;
+    apb.read_ok(CTX_BASE + CTX_STRIDE * 16'(ctx) + CTX_RECORD_COUNT, value);
+    rings.read_head(ctx, now_head);
+    if (now_head == rings.head[ctx] && value !== 32'(record_count[ctx]))
+      `SBK_ERROR(("ctx %0d RECORD_COUNT %0d, expected %0d", ctx, value, record_count[ctx]));
   endtask
 
   // Queue occupancy of a context
