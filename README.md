@@ -90,6 +90,7 @@ Each figure names the make target that measured it.
 | Full-size acceptance tests                          | `make acceptance` | 5 passed | all pass |
 | Bin interval at the layout size, K = 10             | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | 35,000 cycles (the full-size target scaled by N) |
 | Combiner cycles per phase, dual L5, K = 10          | `make test` (`comb_rate_s4`) | 10.00 | 12 |
+| Combiner cycles per phase, exhaustive, K = 10       | `make test` (`comb_mode_rate_s23`) | 8.00 | 12 |
 | Hypotheses per phase, dual L5, K = 10               | `make test` (`comb_*`, `model_numpy`) | 76 | 76 |
 | Accesses per phase, L5 pilot, K = 20                | `make test` (`model_numpy`, `comb_*`) | 180 | 180 |
 | Line and branch coverage of the RTL after exclusions, measured before the last changes to the combiner's squares, the APB read path and the peak unit's job end | `make coverage` | 99.5 % lines, 97.8 % branches | 90 % |
@@ -127,7 +128,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Item | Reason |
 |------|--------|
 | Test `top_ax_e5a_pilot` fails | At seed 24 pilot alignment 53 wins at the injected phase and bin instead of 77. Their K = 8 windows differ in one chip up to sign, so they are not equivalent, and noise of 4.5 sigma in that block decides it. Such a swap has a probability of 1.3e-4 for this job (`dv/tb/README.rst`). The record matches the model |
-| Exhaustive, data and full-code-space combiner modes | Not built yet, so descriptors with these modes are refused |
+| Combiner phase rate on E5a codes | Data mode at K = 20 takes 20 cycles a phase, and pilot mode at K = 20 and dual mode at K = 10 take 40. At W = 2,048 a bin then holds the FFT for about 16,384 cycles in data mode and 57,344 in the other two (`doc/units.rst`, section 5.2) |
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
