@@ -254,9 +254,9 @@ before the kill pulse may still reach the peak unit, which drops them.
 5.1 Lanes
 ---------
 
-The first stage has 32 accumulation lanes, each with three complex sums,
+The first stage has 64 accumulation lanes, each with three complex sums,
 and takes two operands a cycle. A round is one pass over the blocks with
-up to 32 alignments, one a lane. The second stage has 64 squaring lanes,
+up to 64 alignments, one a lane. The second stage has 64 squaring lanes,
 and each cycle it takes one pick of up to 64 hypotheses from the round's
 bank. The modes use the lanes as listed below.
 
@@ -267,7 +267,7 @@ bank. The modes use the lanes as listed below.
    =========== ================================== ==========================
    Dual        Pilot minority sum and data sums   16 alignments, four sign
                ``D1`` and ``D2`` of one alignment pairs each
-   Pilot       Minority sums of the blocks below  32 alignments
+   Pilot       Minority sums of the blocks below  64 alignments
                ``ceil(K/2)`` and of the others,
                with ``R_sum`` of each half
    Data        Data sums ``D1`` and ``D2`` of one 16 alignments, ``D1 + D2``
@@ -311,9 +311,9 @@ test-comb_mode_rate_s23`` (the others), and the hold follows from them.
    Mode        Codes                 K     Rounds  Picks  Cycles  Hold a bin
    =========== ===================== ===== ======= ====== ======= ==========
    Dual        L5, 10 and 20 chips   10    1       2      10.00   0
-   Dual        E5a, 20 and 100 chips 10    4       8      40.00   57,344
+   Dual        E5a, 20 and 100 chips 10    2       7      20.00   16,384
    Pilot       L5, 20 chips          20    1       1      10.00   0
-   Pilot       E5a, 100 chips        20    4       4      40.00   57,344
+   Pilot       E5a, 100 chips        20    2       2      20.00   16,384
    Data        E5a, 20 chips         20    1       2      20.00   16,384
    Data        L5, 10 chips          10    1       1      10.00   0
    Data        E5b, 4 chips          4     1       1      5.00    0
@@ -321,9 +321,8 @@ test-comb_mode_rate_s23`` (the others), and the hold follows from them.
    =========== ===================== ===== ======= ====== ======= ==========
 
 A single-channel bin of ``K = 20`` spans 40 frames, 327,680 cycles, so the
-data mode on E5a loses about 5 % and the pilot mode on E5a about 17.5 % of
-the FFT's rate. A dual E5a bin of ``K = 10`` spans 20 frames and loses
-about 35 %. The E5b figure is bound by the arrival of the final plane's
+data and pilot modes on E5a lose about 5 % of the FFT's rate. A dual E5a
+bin of ``K = 10`` spans 20 frames and loses about 10 %. The E5b figure is bound by the arrival of the final plane's
 writes, not by the lanes.
 
 5.3 Full code space

@@ -15,7 +15,7 @@ package sbk_comb_pkg;
   localparam int CTX_IDX_W      = 2;
   localparam int SEQ_W          = 3;                    // header sequence
   localparam int HELD_MAX       = 2;                    // header sets
-  localparam int ACC_LANES      = 32;                   // stage 1
+  localparam int ACC_LANES      = 64;                   // stage 1
   localparam int SQ_LANES       = 64;                   // stage 2
   localparam int PAIRS          = 4;                    // sign pairs
   localparam int ALIGN_PICKS    = SQ_LANES / PAIRS;     // alignments a cycle
