@@ -271,7 +271,9 @@ bank. The modes use the lanes as listed below.
                ``ceil(K/2)`` and of the others,
                with ``R_sum`` of each half
    Data        Data sums ``D1`` and ``D2`` of one 16 alignments, ``D1 + D2``
-               alignment                          and ``D1 - D2``
+               alignment, with the blocks from    and ``D1 - D2``
+               ``ceil(K/2)`` on in lanes 32 to 63
+               when ``N_d <= 32``
    Exhaustive  Lanes 0 to 15 build table ``A`` of 64 sign patterns
                ``R_0`` to ``R_4``, lanes 16 to 31
                table ``B`` of ``R_5`` to ``R_9``
@@ -296,7 +298,7 @@ and a phase needs ``max(1, 2^(K-7))`` picks.
 
 A phase takes the larger of its first-stage cycles and its picks. The
 first stage needs ``K`` cycles a round, ``ceil(K/2)`` in pilot mode and
-``min(K, 5)`` in exhaustive mode. The sequencer's
+in data mode with ``N_d <= 32``, and ``min(K, 5)`` in exhaustive mode. The sequencer's
 next bin writes its first plane two frames after the final plane of the
 current bin began, so a mode that averages more than ``3 N / (4 W)``
 cycles a phase (12 at ``W = 2,048``) holds the FFT through the interlock.
@@ -314,16 +316,17 @@ test-comb_mode_rate_s23`` (the others), and the hold follows from them.
    Dual        E5a, 20 and 100 chips 10    2       7      20.00   16,384
    Pilot       L5, 20 chips          20    1       1      10.00   0
    Pilot       E5a, 100 chips        20    2       2      20.00   16,384
-   Data        E5a, 20 chips         20    1       2      20.00   16,384
-   Data        L5, 10 chips          10    1       1      10.00   0
+   Data        E5a, 20 chips         20    1       2      10.00   0
+   Data        L5, 10 chips          10    1       1      5.00    0
    Data        E5b, 4 chips          4     1       1      5.00    0
    Exhaustive  None                  10    1       8      8.00    0
    =========== ===================== ===== ======= ====== ======= ==========
 
 A single-channel bin of ``K = 20`` spans 40 frames, 327,680 cycles, so the
-data and pilot modes on E5a lose about 5 % of the FFT's rate. A dual E5a
-bin of ``K = 10`` spans 20 frames and loses about 10 %. The E5b figure is bound by the arrival of the final plane's
-writes, not by the lanes.
+pilot mode on E5a loses about 5 % of the FFT's rate. A dual E5a bin of
+``K = 10`` spans 20 frames and loses about 10 %. The data figures of L5
+and E5b are bound by the arrival of the final plane's writes, not by the
+lanes.
 
 5.3 Full code space
 -------------------

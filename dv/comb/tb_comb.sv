@@ -1243,14 +1243,15 @@ module tb_comb;
   function automatic void mode_cases();
     comb_bin item;
     int job = 0;
-    int data_lengths[4] = '{4, 10, 20, 1};
+    int data_lengths[7] = '{4, 10, 20, 1, 32, 33, 100};
     int table_k[9] = '{10, 1, 5, 6, 7, 9, 8, 3, 2};
 
     foreach (data_lengths[c]) begin
       string code = random_code_text(data_lengths[c]);
       int w0 = $urandom_range(0, NP - 1);
       for (int b = 0; b < 2; b++) begin
-        int k = (b == 0) ? data_lengths[c] : $urandom_range(1, data_lengths[c]);
+        int k_max = (data_lengths[c] < K_MAX) ? data_lengths[c] : K_MAX;
+        int k = (b == 0) ? k_max : $urandom_range(1, k_max);
         item = single_bin($sformatf("data N_d=%0d K=%0d", data_lengths[c], k), c % 4, job, b,
                           MODE_DATA, k, LOG2_W_MIN, w0);
         item.set_codes(code, "0");

@@ -16,6 +16,7 @@ package sbk_comb_pkg;
   localparam int SEQ_W          = 3;                    // header sequence
   localparam int HELD_MAX       = 2;                    // header sets
   localparam int ACC_LANES      = 64;                   // stage 1
+  localparam int HALF_LANES     = ACC_LANES / 2;        // split data lanes
   localparam int SQ_LANES       = 64;                   // stage 2
   localparam int PAIRS          = 4;                    // sign pairs
   localparam int ALIGN_PICKS    = SQ_LANES / PAIRS;     // alignments a cycle
@@ -73,6 +74,8 @@ package sbk_comb_pkg;
     sbk_mode_e                    mode;
     logic [K_W-1:0]               k;
     logic [K_W-1:0]               steps;       // stage 1 cycles a round
+    logic                         data_split;  // data blocks in two halves
+    logic [ACC_LANES-1:0]         past;        // upper half starts in D2
     logic [PICK_W-1:0]            table_picks; // exhaustive picks a phase
     logic [TABLE_BLOCKS-2:0]      table_mask;  // exhaustive table symmetry
     logic [3:0]                   log2_w;

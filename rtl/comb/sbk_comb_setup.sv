@@ -42,6 +42,12 @@ module sbk_comb_setup
   code_vec_t                       lead;
   code_vec_t                       trail;
   code_vec_t                       upper;
+  code_vec_t                       data_lead;
+  logic         [   SEC_LEN_W-1:0] upper_pos;
+  logic                            data_split;
+  logic         [ SECONDARY_W-1:0] upper_onehot;
+  logic         [   ACC_LANES-1:0] past_onehot;
+  logic                            upper_past;
   code_vec_t                       data_rot;
   logic         [     TALLY_W-1:0] minus_count;
   logic         [       SUM_W-1:0] minority_sum;
@@ -165,6 +171,7 @@ module sbk_comb_setup
         lead          <= hdr.pilot_code;
         trail         <= hdr.pilot_code;
         data_rot      <= hdr.data_code;
+        data_lead     <= hdr.data_code;
       end
 
       // largest exponent in use
@@ -186,7 +193,15 @@ module sbk_comb_setup
         minus_count   <= minus_count + TALLY_W'(lead[0]);
         lead          <= rotate_code(lead, hdr_q.pilot_len);
         data_accesses <= data_accesses + SUM_W'(hdr_q.data_len);
-        if (step == SEC_LEN_W'(pilot_half) - 1'b1) upper <= rotate_code(lead, hdr_q.pilot_len);
+        data_lead     <= rotate_code(data_lead, hdr_q.data_len);
+        if (step == SEC_LEN_W'(pilot_half) - 1'b1) begin
+          upper <= data_only ? rotate_code(
+              data_lead, hdr_q.data_len
+          ) : rotate_code(
+              lead, hdr_q.pilot_len
+          );
+          upper_pos <= SEC_LEN_W'(pilot_half);
+        end
         step <= (step == SEC_LEN_W'(hdr_q.k) - 1'b1) ? '0 : step + 1'b1;
       end
 
@@ -197,6 +212,24 @@ module sbk_comb_setup
         );
         bin_setup.data_code <= place_bit(bin_setup.data_code, step_onehot, data_rot[0]);
         bin_setup.data_start <= place_bit(bin_setup.data_start, step_onehot, data_pos == '0);
+
+        // upper half of a split data bin, alignment d in lane HALF_LANES + d
+        if (data_split) begin
+          bin_setup.data_code <= place_bit(
+              place_bit(bin_setup.data_code, step_onehot, data_rot[0]), upper_onehot, upper[0]
+          );
+          bin_setup.data_start <= place_bit(
+              place_bit(
+                  bin_setup.data_start, step_onehot, data_pos == '0
+              ),
+              upper_onehot,
+              upper_pos == '0
+          );
+          bin_setup.past <= (bin_setup.past & ~past_onehot)
+              | (past_onehot & {ACC_LANES{upper_past}});
+          upper <= rotate_code(upper, hdr_q.data_len);
+          upper_pos <= (upper_pos == hdr_q.data_len - 1'b1) ? '0 : upper_pos + 1'b1;
+        end
         minority_sum <= minority_sum + SUM_W'(minority);
         if (cross_end >= (SEC_LEN_W + 1)'(hdr_q.data_len)) cross_count <= cross_count + 1'b1;
         minus_count <= minus_count - TALLY_W'(trail[0]) + TALLY_W'(lead[0]);
@@ -209,10 +242,11 @@ module sbk_comb_setup
 
       // context for the bin
       SETUP_TOTAL: begin
-        bin_setup.tag   <= hdr_q.tag;
-        bin_setup.mode  <= hdr_q.mode;
-        bin_setup.k     <= hdr_q.k;
-        bin_setup.steps <= steps;
+        bin_setup.tag        <= hdr_q.tag;
+        bin_setup.mode       <= hdr_q.mode;
+        bin_setup.k          <= hdr_q.k;
+        bin_setup.steps      <= steps;
+        bin_setup.data_split <= data_split;
         if (hdr_q.mode == MODE_PILOT) bin_setup.data_code <= upper;
         bin_setup.table_picks <= table_picks;
         bin_setup.table_mask  <= table_mask;
@@ -274,11 +308,19 @@ module sbk_comb_setup
 
   // Pilot mode runs the upper half of the blocks in the data accumulators,
   // and the data code field carries the pilot code advanced by pilot_half.
+  // A data bin of at most HALF_LANES alignments runs its upper half in the
+  // upper lanes, with the data code advanced by pilot_half there.
   assign pilot_half = (hdr_q.k + 1'b1) >> 1;
+  assign data_split = data_only && (hdr_q.k > 1) && (hdr_q.data_len <= SEC_LEN_W'(HALF_LANES));
+  assign upper_onehot = SECONDARY_W'(1) << (HALF_LANES + int'(step));
+  assign past_onehot = ACC_LANES'(upper_onehot);
+  assign upper_past   = (SEC_LEN_W + 1)'(step) + (SEC_LEN_W + 1)'(pilot_half)
+                     >= (SEC_LEN_W + 1)'(hdr_q.data_len);
 
   always_comb begin
     case (hdr_q.mode)
       MODE_PILOT:      steps = pilot_half;
+      MODE_DATA:       steps = data_split ? pilot_half : hdr_q.k;
       MODE_EXHAUSTIVE: steps = table_steps;
       default:         steps = hdr_q.k;
     endcase

@@ -70,6 +70,7 @@ module sbk_comb_stage1
   logic      [      T_W-1:0] pilot_block;
   logic      [      T_W-1:0] data_block;
   logic                      op_split;
+  logic                      op_data_split;
   logic                      op_data_off;
   logic      [   PICK_W-1:0] round_picks;
 
@@ -79,6 +80,23 @@ module sbk_comb_stage1
     logic [TABLE_IDX_W-1:0] entry;
     entry = TABLE_IDX_W'(lane % TABLE_SIZE);
     return (step != '0) && entry[TABLE_BIT_W'(step-1'b1)];
+  endfunction
+
+  // Each half of the lanes rotated on its own, for split data bins
+  function automatic logic [HALF_LANES-1:0] rotate_half(input logic [HALF_LANES-1:0] half,
+                                                        input logic [SEC_LEN_W-1:0] length);
+    logic [HALF_LANES-1:0] last;
+    last = {{(HALF_LANES - 1) {1'b0}}, 1'b1} << (length - 1'b1);
+    return ({1'b0, half[HALF_LANES-1:1]} & ~last) | (last & {HALF_LANES{half[0]}});
+  endfunction
+
+  function automatic code_vec_t rotate_halves(input code_vec_t code,
+                                              input logic [SEC_LEN_W-1:0] length);
+    return {
+      code[SECONDARY_W-1:ACC_LANES],
+      rotate_half(code[ACC_LANES-1:HALF_LANES], length),
+      rotate_half(code[HALF_LANES-1:0], length)
+    };
   endfunction
 
   // Planes past the last read as zero
@@ -119,16 +137,19 @@ module sbk_comb_stage1
     case (op_mode)
       MODE_DUAL:       pilot_block = T_W'(HALF_PLANES) + block;
       MODE_EXHAUSTIVE: pilot_block = T_W'(TABLE_BLOCKS) + block;
+      MODE_DATA:       pilot_block = block + op_steps;
       default:         pilot_block = block;
     endcase
   end
 
   // The data operand carries block t + steps to the upper half in pilot mode.
-  assign op_split     = (op_mode == MODE_PILOT);
-  assign data_block   = op_split ? block + op_steps : block;
-  assign op_pilot_off = (op_mode == MODE_DATA) || (op_table && (pilot_block >= op_k));
-  assign op_data_off  = op_split && (data_block >= op_k);
-  assign lanes_left   = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
+  assign op_split = (op_mode == MODE_PILOT);
+  assign data_block = op_split ? block + op_steps : block;
+  assign op_data_split = (op_mode == MODE_DATA) && bin_setup[op_token.ctx].data_split;
+  assign op_pilot_off  = ((op_mode == MODE_DATA) && !op_data_split)
+                      || ((op_table || op_data_split) && (pilot_block >= op_k));
+  assign op_data_off = op_split && (data_block >= op_k);
+  assign lanes_left = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
 
   // lanes and picks of this round
   always_comb begin
@@ -159,8 +180,13 @@ module sbk_comb_stage1
   always_ff @(posedge clk) begin
     if (issue) begin
       pilot_rot <= rotate_code(pilot_now, op_np);
-      data_rot  <= rotate_code(data_now, op_np);
-      start_rot <= rotate_code(start_now, op_np);
+      if (op_data_split) begin
+        data_rot  <= rotate_halves(data_now, op_np);
+        start_rot <= rotate_halves(start_now, op_np);
+      end else begin
+        data_rot  <= rotate_code(data_now, op_np);
+        start_rot <= rotate_code(start_now, op_np);
+      end
     end
   end
 
@@ -183,6 +209,8 @@ module sbk_comb_stage1
   sbk_comb_token_t                 lane_token;
   sbk_mode_e                       lane_mode;
   logic                            lane_table;
+  logic                            lane_data_split;
+  logic            [ACC_LANES-1:0] mask_past;
   logic            [  ROUND_W-1:0] lane_round;
   logic                            lane_phase_last;
   logic            [   PICK_W-1:0] lane_picks;
@@ -202,6 +230,7 @@ module sbk_comb_stage1
       lane_token       <= op_token;
       lane_mode        <= op_mode;
       lane_table       <= op_table;
+      lane_data_split  <= op_data_split;
       pilot_op         <= op_pilot_off ? '0 : plane_select(op_operands, pilot_block);
       data_op          <= op_data_off ? '0 : plane_select(op_operands, data_block);
       lane_picks       <= round_picks;
@@ -210,9 +239,12 @@ module sbk_comb_stage1
         mask_minority[l] <= pilot_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l];
         if (op_table) mask_negate[l] <= table_sign(l, block);
         else mask_negate[l] <= !op_split && data_now[ACC_LANES*round+l];
-        mask_take[l]  <= !op_split || (data_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l]);
-        mask_start[l] <= !op_table && !op_split && start_now[ACC_LANES*round+l];
-        mask_flip[l]  <= op_flip[ACC_LANES*round+l];
+        mask_take[l] <= !op_split || (data_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l]);
+        mask_start[l] <= !op_table && !op_split && start_now[ACC_LANES*round+l]
+            && !(op_data_split && (l >= HALF_LANES) && op_pilot_off);
+        mask_past[l] <= op_data_split && (l >= HALF_LANES) && (block == '0)
+            && bin_setup[op_token.ctx].past[l];
+        mask_flip[l] <= op_flip[ACC_LANES*round+l];
       end
     end
   end
@@ -271,10 +303,11 @@ module sbk_comb_stage1
     always_comb begin
       if (!mask_take[l]) operand = '0;
       else if (lane_table && (l >= TABLE_SIZE)) operand = pilot_wide;
+      else if (lane_data_split && (l >= HALF_LANES)) operand = pilot_wide;
       else operand = data_wide;
     end
 
-    assign wrapped_now = !lane_first && (wrapped || mask_start[l]);
+    assign wrapped_now = lane_first ? mask_past[l] : (wrapped || mask_start[l]);
     assign data_base   = lane_first ? '0 : (wrapped_now ? second_acc : first_acc);
 
     always_comb begin

@@ -129,6 +129,8 @@ module sbk_comb_stage2
   base_t                                             pick_base;
   base_t                                             round_base;
   logic                                              bank_aligned;
+  logic                                              bank_split;
+  sbk_comb_lane_t [ ALIGN_PICKS-1:0]                 bank_upper;
 
   always_ff @(posedge clk) begin
     if (!rst_n) pick_go <= 1'b0;
@@ -136,6 +138,14 @@ module sbk_comb_stage2
   end
 
   assign bank_aligned = aligned_mode(bank_mode);
+  assign bank_split   = (bank_mode == MODE_DATA) && bin_setup[bank_token.ctx].data_split;
+
+  // A split data bin holds the upper half of alignment d in lane HALF_LANES + d.
+  always_comb begin
+    for (int s = 0; s < ALIGN_PICKS; s++) begin
+      bank_upper[s] = bank_lanes[LANE_IDX_W'(ALIGN_PICKS*int'(pick)+HALF_LANES+s)];
+    end
+  end
 
   // Dual and data picks take ALIGN_PICKS alignments, other modes the whole bank.
   always_comb begin
@@ -182,6 +192,13 @@ module sbk_comb_stage2
       if (bank_mode == MODE_PILOT) begin
         pick_lane[s].minority.re <= bank_lanes[s].minority.re + bank_lanes[s].first.re;
         pick_lane[s].minority.im <= bank_lanes[s].minority.im + bank_lanes[s].first.im;
+      end
+      if (bank_split && (s < ALIGN_PICKS)) begin
+        pick_lane[s].first.re  <= bank_lanes[pick_index[s]].first.re + bank_upper[s].first.re;
+        pick_lane[s].first.im  <= bank_lanes[pick_index[s]].first.im + bank_upper[s].first.im;
+        pick_lane[s].second.re <= bank_lanes[pick_index[s]].second.re + bank_upper[s].second.re;
+        pick_lane[s].second.im <= bank_lanes[pick_index[s]].second.im + bank_upper[s].second.im;
+        pick_lane[s].crossing  <= bank_lanes[pick_index[s]].crossing || bank_upper[s].crossing;
       end
       if (bank_aligned && (s >= ALIGN_PICKS)) pick_lane[s].valid <= 1'b0;
     end
@@ -264,7 +281,8 @@ module sbk_comb_stage2
 
   // Where the pilot sum came out as -Y the data signs are turned too, which
   // gives -S and the same |S|^2, so the combination keeps its true signs.
-  // Data mode has Y = 0 and keeps only (+,+) and (+,-).
+  // Data mode has Y = 0 and keeps only (+,+) and (+,-). Its pilot sums are
+  // not zero when the upper lanes hold half of the blocks.
   for (genvar i = 0; i < SQ_LANES; i++) begin : g_trial
     localparam int SLOT = i / PAIRS;
     localparam int PAIR = i % PAIRS;
@@ -280,7 +298,7 @@ module sbk_comb_stage2
     always_comb begin
       case (part_meta.mode)
         MODE_DUAL, MODE_DATA: begin
-          left = part_pilot[SLOT];
+          left = (part_meta.mode == MODE_DATA) ? '0 : part_pilot[SLOT];
           right = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
           subtract = FIRST_NEG ^ part_flip[SLOT];
           valid    = part_valid[SLOT] && ((PAIR < 2) || part_cross[SLOT])

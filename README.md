@@ -128,7 +128,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Item | Reason |
 |------|--------|
 | Test `top_ax_e5a_pilot` fails | At seed 24 pilot alignment 53 wins at the injected phase and bin instead of 77. Their K = 8 windows differ in one chip up to sign, so they are not equivalent, and noise of 4.5 sigma in that block decides it. Such a swap has a probability of 1.3e-4 for this job (`dv/tb/README.rst`). The record matches the model |
-| Combiner phase rate on E5a codes | Data and pilot modes at K = 20 and dual mode at K = 10 take 20 cycles a phase, so at W = 2,048 each bin holds the FFT for about 16,384 cycles (`doc/units.rst`, section 5.2) |
+| Combiner phase rate on E5a codes | Pilot mode at K = 20 and dual mode at K = 10 take 20 cycles a phase, so at W = 2,048 each bin holds the FFT for about 16,384 cycles (`doc/units.rst`, section 5.2) |
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
