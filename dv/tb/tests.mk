@@ -73,10 +73,6 @@ $(eval $(call top_test,cold_start_short,ax,cold_start,47,SBK_LAYOUT_SIZE,+SBK_TR
 $(eval $(call top_test,full_space_long,ax,full_space_long,48,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,full_space_joined,rx,full_space_joined,49,SBK_LAYOUT_SIZE))
 
-# The scheduler does not yet accept mode 4 or pass B and the both bit in the
-# slot command, so these jobs are refused with BAD_MODE.
-KNOWN_FAILING += top_ax_full_space_long top_rx_full_space_joined
-
 
 # =============================================================================
 # Acceptance tests at full size, with SBK_ACCEPTANCE=1
@@ -91,6 +87,6 @@ $(eval $(call top_test,bin_interval,ax,bin_interval,32,))
 $(eval $(call top_test,sec_boundary_full,ax,sec_boundary,33,))
 $(eval $(call top_test,code_slip_full,ax,code_slip,34,))
 $(eval $(call top_test,dual_short_full,rx,dual_short,35,))
-$(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=1 +SBK_ENGINE_TRIALS=1))
+$(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=4 +SBK_ENGINE_TRIALS=4))
 $(eval $(call top_test,cold_start_model,ax,cold_start,52,,+SBK_TRIALS=100 +SBK_ENGINE_TRIALS=0))
 endif
