@@ -29,37 +29,46 @@ module sbk_comb_setup
   localparam int DIFF_W = EXP_W + 1;
   localparam int PICK_SHIFT = $clog2(SQ_LANES);
 
-  setup_state_e                   state;
-  sbk_bin_hdr_t                   hdr_q;
-  logic                           dual;
-  logic                           data_only;
-  logic                           table_mode;
-  logic         [  SEC_LEN_W-1:0] lanes;
-  logic         [PLANE_IDX_W-1:0] plane;
-  logic         [      EXP_W-1:0] exp_max;
-  logic         [  SEC_LEN_W-1:0] step;
-  logic         [  SEC_LEN_W-1:0] data_pos;
-  code_vec_t                      lead;
-  code_vec_t                      trail;
-  code_vec_t                      data_rot;
-  logic         [    TALLY_W-1:0] minus_count;
-  logic         [      SUM_W-1:0] minority_sum;
-  logic         [      SUM_W-1:0] cross_count;
-  logic         [      SUM_W-1:0] data_accesses;
-  logic         [      SUM_W-1:0] phase_hypotheses;
-  logic         [      SUM_W-1:0] phase_accesses;
+  setup_state_e                    state;
+  sbk_bin_hdr_t                    hdr_q;
+  logic                            dual;
+  logic                            data_only;
+  logic                            table_mode;
+  logic         [   SEC_LEN_W-1:0] lanes;
+  logic         [ PLANE_IDX_W-1:0] plane;
+  logic         [       EXP_W-1:0] exp_max;
+  logic         [   SEC_LEN_W-1:0] step;
+  logic         [   SEC_LEN_W-1:0] data_pos;
+  code_vec_t                       lead;
+  code_vec_t                       trail;
+  code_vec_t                       upper;
+  code_vec_t                       data_lead;
+  logic         [   SEC_LEN_W-1:0] upper_pos;
+  logic                            data_split;
+  logic         [ SECONDARY_W-1:0] upper_onehot;
+  logic         [   ACC_LANES-1:0] past_onehot;
+  logic                            upper_past;
+  code_vec_t                       data_rot;
+  logic         [     TALLY_W-1:0] minus_count;
+  logic         [       SUM_W-1:0] minority_sum;
+  logic         [       SUM_W-1:0] cross_count;
+  logic         [       SUM_W-1:0] data_accesses;
+  logic         [       SUM_W-1:0] phase_hypotheses;
+  logic         [       SUM_W-1:0] phase_accesses;
 
-  logic                          plane_used;
-  logic        [      EXP_W-1:0] plane_exp;
-  logic signed [     DIFF_W-1:0] exp_diff;
-  logic        [    TALLY_W-1:0] plus_count;
-  logic        [    TALLY_W-1:0] minority;
-  logic        [SECONDARY_W-1:0] step_onehot;
-  logic        [    SEC_LEN_W:0] cross_end;
-  logic                          unused_header;
-  logic        [        K_W-1:0] table_steps;
-  logic        [     PICK_W-1:0] table_picks;
-  logic        [TABLE_BLOCKS-2:0] table_mask;
+  logic                            plane_used;
+  logic         [       EXP_W-1:0] plane_exp;
+  logic signed  [      DIFF_W-1:0] exp_diff;
+  logic         [     TALLY_W-1:0] plus_count;
+  logic         [     TALLY_W-1:0] minority;
+  logic         [ SECONDARY_W-1:0] step_onehot;
+  logic         [     SEC_LEN_W:0] cross_end;
+  logic                            unused_header;
+  logic         [         K_W-1:0] table_steps;
+  logic         [         K_W-1:0] pilot_half;
+  logic         [         K_W-1:0] steps;
+  logic         [      PICK_W-1:0] table_picks;
+  logic         [TABLE_BLOCKS-2:0] table_mask;
 
   function automatic code_vec_t place_bit(input code_vec_t vector, input code_vec_t onehot,
                                           input logic value);
@@ -73,12 +82,12 @@ module sbk_comb_setup
   // The codes are rotated from the incoming header, and the channel bit is not used.
   assign unused_header = ^{hdr_q.data_code, hdr_q.channel, hdr_q.blocks, hdr_q.both};
 
-  assign dual       = (hdr_q.mode == MODE_DUAL);
-  assign data_only  = (hdr_q.mode == MODE_DATA);
-  assign table_mode = (hdr_q.mode == MODE_EXHAUSTIVE);
+  assign dual          = (hdr_q.mode == MODE_DUAL);
+  assign data_only     = (hdr_q.mode == MODE_DATA);
+  assign table_mode    = (hdr_q.mode == MODE_EXHAUSTIVE);
 
   // data mode puts its data alignments in the lanes
-  assign lanes = data_only ? hdr_q.data_len : hdr_q.pilot_len;
+  assign lanes         = data_only ? hdr_q.data_len : hdr_q.pilot_len;
   always_comb begin
     plane_exp = '0;
     for (int p = 0; p < PLANES; p++) begin
@@ -162,6 +171,7 @@ module sbk_comb_setup
         lead          <= hdr.pilot_code;
         trail         <= hdr.pilot_code;
         data_rot      <= hdr.data_code;
+        data_lead     <= hdr.data_code;
       end
 
       // largest exponent in use
@@ -183,16 +193,44 @@ module sbk_comb_setup
         minus_count   <= minus_count + TALLY_W'(lead[0]);
         lead          <= rotate_code(lead, hdr_q.pilot_len);
         data_accesses <= data_accesses + SUM_W'(hdr_q.data_len);
-        step          <= (step == SEC_LEN_W'(hdr_q.k) - 1'b1) ? '0 : step + 1'b1;
+        data_lead     <= rotate_code(data_lead, hdr_q.data_len);
+        if (step == SEC_LEN_W'(pilot_half) - 1'b1) begin
+          upper <= data_only ? rotate_code(
+              data_lead, hdr_q.data_len
+          ) : rotate_code(
+              lead, hdr_q.pilot_len
+          );
+          upper_pos <= SEC_LEN_W'(pilot_half);
+        end
+        step <= (step == SEC_LEN_W'(hdr_q.k) - 1'b1) ? '0 : step + 1'b1;
       end
 
       // one alignment a cycle
       SETUP_WINDOW: begin
-        bin_setup.flip <= place_bit(bin_setup.flip, step_onehot,
-                                    !data_only && (minus_count > plus_count));
-        bin_setup.data_code  <= place_bit(bin_setup.data_code, step_onehot, data_rot[0]);
+        bin_setup.flip <= place_bit(
+            bin_setup.flip, step_onehot, !data_only && (minus_count > plus_count)
+        );
+        bin_setup.data_code <= place_bit(bin_setup.data_code, step_onehot, data_rot[0]);
         bin_setup.data_start <= place_bit(bin_setup.data_start, step_onehot, data_pos == '0);
-        minority_sum         <= minority_sum + SUM_W'(minority);
+
+        // upper half of a split data bin, alignment d in lane HALF_LANES + d
+        if (data_split) begin
+          bin_setup.data_code <= place_bit(
+              place_bit(bin_setup.data_code, step_onehot, data_rot[0]), upper_onehot, upper[0]
+          );
+          bin_setup.data_start <= place_bit(
+              place_bit(
+                  bin_setup.data_start, step_onehot, data_pos == '0
+              ),
+              upper_onehot,
+              upper_pos == '0
+          );
+          bin_setup.past <= (bin_setup.past & ~past_onehot)
+              | (past_onehot & {ACC_LANES{upper_past}});
+          upper <= rotate_code(upper, hdr_q.data_len);
+          upper_pos <= (upper_pos == hdr_q.data_len - 1'b1) ? '0 : upper_pos + 1'b1;
+        end
+        minority_sum <= minority_sum + SUM_W'(minority);
         if (cross_end >= (SEC_LEN_W + 1)'(hdr_q.data_len)) cross_count <= cross_count + 1'b1;
         minus_count <= minus_count - TALLY_W'(trail[0]) + TALLY_W'(lead[0]);
         lead        <= rotate_code(lead, hdr_q.pilot_len);
@@ -204,19 +242,21 @@ module sbk_comb_setup
 
       // context for the bin
       SETUP_TOTAL: begin
-        bin_setup.tag         <= hdr_q.tag;
-        bin_setup.mode        <= hdr_q.mode;
-        bin_setup.k           <= hdr_q.k;
-        bin_setup.steps       <= table_mode ? table_steps : hdr_q.k;
+        bin_setup.tag        <= hdr_q.tag;
+        bin_setup.mode       <= hdr_q.mode;
+        bin_setup.k          <= hdr_q.k;
+        bin_setup.steps      <= steps;
+        bin_setup.data_split <= data_split;
+        if (hdr_q.mode == MODE_PILOT) bin_setup.data_code <= upper;
         bin_setup.table_picks <= table_picks;
         bin_setup.table_mask  <= table_mask;
         bin_setup.log2_w      <= hdr_q.log2_w;
         bin_setup.w0          <= hdr_q.w0;
         bin_setup.np          <= table_mode ? SEC_LEN_W'(ACC_LANES) : lanes;
         bin_setup.last_round  <= table_mode ? '0 : ROUND_W'((lanes - 1'b1) >> $clog2(ACC_LANES));
-        bin_setup.pilot_code <= hdr_q.pilot_code;
-        bin_setup.hypotheses <= COUNT_W'(phase_hypotheses) << hdr_q.log2_w;
-        bin_setup.accesses   <= COUNT_W'(phase_accesses) << hdr_q.log2_w;
+        bin_setup.pilot_code  <= hdr_q.pilot_code;
+        bin_setup.hypotheses  <= COUNT_W'(phase_hypotheses) << hdr_q.log2_w;
+        bin_setup.accesses    <= COUNT_W'(phase_accesses) << hdr_q.log2_w;
         if (hdr_q.tag.noise) begin
           bin_setup.exp_base <= (EXP_BASE_W'(hdr_q.plane_exp[0]) <<< 1) -
               EXP_BASE_W'(LOG2_NP) + EXP_BASE_W'(FLOAT_OFFSET);
@@ -259,6 +299,30 @@ module sbk_comb_setup
         phase_hypotheses = SUM_W'(hdr_q.pilot_len);
         phase_accesses   = SUM_W'(hdr_q.k) + minority_sum;
       end
+    endcase
+  end
+
+  // ===========================================================================
+  // Stage 1 cycles a round
+  // ===========================================================================
+
+  // Pilot mode runs the upper half of the blocks in the data accumulators,
+  // and the data code field carries the pilot code advanced by pilot_half.
+  // A data bin of at most HALF_LANES alignments runs its upper half in the
+  // upper lanes, with the data code advanced by pilot_half there.
+  assign pilot_half = (hdr_q.k + 1'b1) >> 1;
+  assign data_split = data_only && (hdr_q.k > 1) && (hdr_q.data_len <= SEC_LEN_W'(HALF_LANES));
+  assign upper_onehot = SECONDARY_W'(1) << (HALF_LANES + int'(step));
+  assign past_onehot = ACC_LANES'(upper_onehot);
+  assign upper_past   = (SEC_LEN_W + 1)'(step) + (SEC_LEN_W + 1)'(pilot_half)
+                     >= (SEC_LEN_W + 1)'(hdr_q.data_len);
+
+  always_comb begin
+    case (hdr_q.mode)
+      MODE_PILOT:      steps = pilot_half;
+      MODE_DATA:       steps = data_split ? pilot_half : hdr_q.k;
+      MODE_EXHAUSTIVE: steps = table_steps;
+      default:         steps = hdr_q.k;
     endcase
   end
 

@@ -6,10 +6,10 @@ module sbk_comb_stage1
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int LANE_IDX_W = $clog2(ACC_LANES),
-  localparam int ALIGN_IDX_W = $clog2(ALIGN_PICKS),
-  localparam int TABLE_IDX_W = TABLE_BLOCKS - 1,
-  localparam int TABLE_BIT_W = $clog2(TABLE_IDX_W),
+  localparam int                  LANE_IDX_W     = $clog2(ACC_LANES),
+  localparam int                  ALIGN_IDX_W    = $clog2(ALIGN_PICKS),
+  localparam int                  TABLE_IDX_W    = TABLE_BLOCKS - 1,
+  localparam int                  TABLE_BIT_W    = $clog2(TABLE_IDX_W),
   localparam logic [LANE_IDX_W:0] ALIGN_ROUND_UP = (LANE_IDX_W + 1)'(ALIGN_PICKS - 1)
 ) (
   input logic                         clk,
@@ -26,6 +26,7 @@ module sbk_comb_stage1
   output logic                            bank_valid,
   output sbk_comb_lane_t  [ACC_LANES-1:0] bank_lanes,
   output sbk_comb_sum_t                   bank_sum,
+  output sbk_comb_sum_t                   bank_upper_sum,
   output sbk_comb_token_t                 bank_token,
   output sbk_mode_e                       bank_mode,
   output logic            [  ROUND_W-1:0] bank_round,
@@ -67,6 +68,10 @@ module sbk_comb_stage1
   logic      [  SEC_LEN_W:0] lanes_left;
   logic      [ LANE_IDX_W:0] lanes_used;
   logic      [      T_W-1:0] pilot_block;
+  logic      [      T_W-1:0] data_block;
+  logic                      op_split;
+  logic                      op_data_split;
+  logic                      op_data_off;
   logic      [   PICK_W-1:0] round_picks;
 
   // Table entry l % 16 takes R_t, or R_(5+t), negated when bit t - 1 of
@@ -75,6 +80,23 @@ module sbk_comb_stage1
     logic [TABLE_IDX_W-1:0] entry;
     entry = TABLE_IDX_W'(lane % TABLE_SIZE);
     return (step != '0) && entry[TABLE_BIT_W'(step-1'b1)];
+  endfunction
+
+  // Each half of the lanes rotated on its own, for split data bins
+  function automatic logic [HALF_LANES-1:0] rotate_half(input logic [HALF_LANES-1:0] half,
+                                                        input logic [SEC_LEN_W-1:0] length);
+    logic [HALF_LANES-1:0] last;
+    last = {{(HALF_LANES - 1) {1'b0}}, 1'b1} << (length - 1'b1);
+    return ({1'b0, half[HALF_LANES-1:1]} & ~last) | (last & {HALF_LANES{half[0]}});
+  endfunction
+
+  function automatic code_vec_t rotate_halves(input code_vec_t code,
+                                              input logic [SEC_LEN_W-1:0] length);
+    return {
+      code[SECONDARY_W-1:ACC_LANES],
+      rotate_half(code[ACC_LANES-1:HALF_LANES], length),
+      rotate_half(code[HALF_LANES-1:0], length)
+    };
   endfunction
 
   // Planes past the last read as zero
@@ -106,21 +128,28 @@ module sbk_comb_stage1
   assign op_pop        = issue && block_last && round_last;
 
   // Rounds start from the unrotated codes, so no reload cycle is needed.
-  assign pilot_now = (block == '0) ? op_pilot_code : pilot_rot;
-  assign data_now  = (block == '0) ? op_data_code : data_rot;
-  assign start_now = (block == '0) ? op_data_start : start_rot;
+  assign pilot_now     = (block == '0) ? op_pilot_code : pilot_rot;
+  assign data_now      = (block == '0) ? op_data_code : data_rot;
+  assign start_now     = (block == '0) ? op_data_start : start_rot;
 
   // The pilot operand carries R_(5+t) to the B table in exhaustive mode.
   always_comb begin
     case (op_mode)
       MODE_DUAL:       pilot_block = T_W'(HALF_PLANES) + block;
       MODE_EXHAUSTIVE: pilot_block = T_W'(TABLE_BLOCKS) + block;
+      MODE_DATA:       pilot_block = block + op_steps;
       default:         pilot_block = block;
     endcase
   end
 
-  assign op_pilot_off = (op_mode == MODE_DATA) || (op_table && (pilot_block >= op_k));
-  assign lanes_left  = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
+  // The data operand carries block t + steps to the upper half in pilot mode.
+  assign op_split = (op_mode == MODE_PILOT);
+  assign data_block = op_split ? block + op_steps : block;
+  assign op_data_split = (op_mode == MODE_DATA) && bin_setup[op_token.ctx].data_split;
+  assign op_pilot_off  = ((op_mode == MODE_DATA) && !op_data_split)
+                      || ((op_table || op_data_split) && (pilot_block >= op_k));
+  assign op_data_off = op_split && (data_block >= op_k);
+  assign lanes_left = (SEC_LEN_W + 1)'(op_np) - ((SEC_LEN_W + 1)'(round) << LANE_IDX_W);
 
   // lanes and picks of this round
   always_comb begin
@@ -130,6 +159,7 @@ module sbk_comb_stage1
       default:              round_picks = PICK_W'(1);  // a round fits the squaring lanes
     endcase
   end
+
   assign lanes_used  = (lanes_left > (SEC_LEN_W + 1)'(ACC_LANES)) ? (LANE_IDX_W + 1)'(ACC_LANES)
                                                                   : (LANE_IDX_W + 1)'(lanes_left);
 
@@ -150,8 +180,13 @@ module sbk_comb_stage1
   always_ff @(posedge clk) begin
     if (issue) begin
       pilot_rot <= rotate_code(pilot_now, op_np);
-      data_rot  <= rotate_code(data_now, op_np);
-      start_rot <= rotate_code(start_now, op_np);
+      if (op_data_split) begin
+        data_rot  <= rotate_halves(data_now, op_np);
+        start_rot <= rotate_halves(start_now, op_np);
+      end else begin
+        data_rot  <= rotate_code(data_now, op_np);
+        start_rot <= rotate_code(start_now, op_np);
+      end
     end
   end
 
@@ -168,11 +203,14 @@ module sbk_comb_stage1
   logic            [ACC_LANES-1:0] mask_valid;
   logic            [ACC_LANES-1:0] mask_minority;
   logic            [ACC_LANES-1:0] mask_negate;
+  logic            [ACC_LANES-1:0] mask_take;
   logic            [ACC_LANES-1:0] mask_start;
   logic            [ACC_LANES-1:0] mask_flip;
   sbk_comb_token_t                 lane_token;
   sbk_mode_e                       lane_mode;
   logic                            lane_table;
+  logic                            lane_data_split;
+  logic            [ACC_LANES-1:0] mask_past;
   logic            [  ROUND_W-1:0] lane_round;
   logic                            lane_phase_last;
   logic            [   PICK_W-1:0] lane_picks;
@@ -192,15 +230,21 @@ module sbk_comb_stage1
       lane_token       <= op_token;
       lane_mode        <= op_mode;
       lane_table       <= op_table;
+      lane_data_split  <= op_data_split;
       pilot_op         <= op_pilot_off ? '0 : plane_select(op_operands, pilot_block);
-      data_op          <= plane_select(op_operands, block);
+      data_op          <= op_data_off ? '0 : plane_select(op_operands, data_block);
       lane_picks       <= round_picks;
       for (int l = 0; l < ACC_LANES; l++) begin
         mask_valid[l]    <= (ACC_LANES * int'(round) + l) < int'(op_np);
         mask_minority[l] <= pilot_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l];
-        mask_negate[l]   <= op_table ? table_sign(l, block) : data_now[ACC_LANES*round+l];
-        mask_start[l]    <= !op_table && start_now[ACC_LANES*round+l];
-        mask_flip[l]     <= op_flip[ACC_LANES*round+l];
+        if (op_table) mask_negate[l] <= table_sign(l, block);
+        else mask_negate[l] <= !op_split && data_now[ACC_LANES*round+l];
+        mask_take[l] <= !op_split || (data_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l]);
+        mask_start[l] <= !op_table && !op_split && start_now[ACC_LANES*round+l]
+            && !(op_data_split && (l >= HALF_LANES) && op_pilot_off);
+        mask_past[l] <= op_data_split && (l >= HALF_LANES) && (block == '0)
+            && bin_setup[op_token.ctx].past[l];
+        mask_flip[l] <= op_flip[ACC_LANES*round+l];
       end
     end
   end
@@ -213,23 +257,32 @@ module sbk_comb_stage1
   sbk_comb_sum_t data_wide;
   sbk_comb_sum_t sum_acc;
   sbk_comb_sum_t sum_next;
+  sbk_comb_sum_t upper_acc;
+  sbk_comb_sum_t upper_next;
 
   assign pilot_wide.re = ACC_W'(pilot_op.re);
   assign pilot_wide.im = ACC_W'(pilot_op.im);
   assign data_wide.re  = ACC_W'(data_op.re);
   assign data_wide.im  = ACC_W'(data_op.im);
 
-  // all K pilot operands, first round only
+  // R_sum of every pilot operand, first round only. In pilot mode the
+  // data operands carry the upper half of the blocks, summed apart.
   always_comb begin
-    sum_next = sum_acc;
+    sum_next   = sum_acc;
+    upper_next = upper_acc;
     if (lane_round_first) begin
-      sum_next.re = (lane_first ? '0 : sum_acc.re) + pilot_wide.re;
-      sum_next.im = (lane_first ? '0 : sum_acc.im) + pilot_wide.im;
+      sum_next.re   = (lane_first ? '0 : sum_acc.re) + pilot_wide.re;
+      sum_next.im   = (lane_first ? '0 : sum_acc.im) + pilot_wide.im;
+      upper_next.re = (lane_first ? '0 : upper_acc.re) + data_wide.re;
+      upper_next.im = (lane_first ? '0 : upper_acc.im) + data_wide.im;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lane_go) sum_acc <= sum_next;
+    if (lane_go) begin
+      sum_acc   <= sum_next;
+      upper_acc <= upper_next;
+    end
   end
 
   sbk_comb_lane_t [ACC_LANES-1:0] lane_next;
@@ -245,9 +298,16 @@ module sbk_comb_stage1
 
     sbk_comb_sum_t operand;
 
-    // B table entries in the upper half take the pilot operand
-    assign operand     = (lane_table && (l >= TABLE_SIZE)) ? pilot_wide : data_wide;
-    assign wrapped_now = !lane_first && (wrapped || mask_start[l]);
+    // B table entries take the pilot operand. Pilot lanes take the upper
+    // half's operands under the window minority only.
+    always_comb begin
+      if (!mask_take[l]) operand = '0;
+      else if (lane_table && (l >= TABLE_SIZE)) operand = pilot_wide;
+      else if (lane_data_split && (l >= HALF_LANES)) operand = pilot_wide;
+      else operand = data_wide;
+    end
+
+    assign wrapped_now = lane_first ? mask_past[l] : (wrapped || mask_start[l]);
     assign data_base   = lane_first ? '0 : (wrapped_now ? second_acc : first_acc);
 
     always_comb begin
@@ -298,6 +358,7 @@ module sbk_comb_stage1
     if (write_now) begin
       bank_lanes       <= lane_next;
       bank_sum         <= sum_next;
+      bank_upper_sum   <= upper_next;
       bank_token       <= lane_token;
       bank_mode        <= lane_mode;
       bank_round       <= lane_round;

@@ -6,11 +6,11 @@ module sbk_comb_stage2
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int LANE_IDX_W  = $clog2(ACC_LANES),
-  localparam int SQ_IDX_W    = $clog2(SQ_LANES),
-  localparam int ENTRY_W     = TABLE_BLOCKS - 1,
-  localparam int CREDIT_W    = $clog2(RESULT_SLOTS + 1),
-  localparam int DELAY       = SQUARE_LATENCY + FLOAT_LATENCY + TREE_LEVELS
+  localparam int LANE_IDX_W = $clog2(ACC_LANES),
+  localparam int SQ_IDX_W   = $clog2(SQ_LANES),
+  localparam int ENTRY_W    = TABLE_BLOCKS - 1,
+  localparam int CREDIT_W   = $clog2(RESULT_SLOTS + 1),
+  localparam int DELAY      = SQUARE_LATENCY + FLOAT_LATENCY + TREE_LEVELS
 ) (
   input logic                         clk,
   input logic                         rst_n,
@@ -20,6 +20,7 @@ module sbk_comb_stage2
   input  logic                            bank_valid,
   input  sbk_comb_lane_t  [ACC_LANES-1:0] bank_lanes,
   input  sbk_comb_sum_t                   bank_sum,
+  input  sbk_comb_sum_t                   bank_upper_sum,
   input  sbk_comb_token_t                 bank_token,
   input  sbk_mode_e                       bank_mode,
   input  logic            [  ROUND_W-1:0] bank_round,
@@ -114,19 +115,22 @@ module sbk_comb_stage2
   // Picked lanes and table entries
   // ===========================================================================
 
-  logic                                            pick_go;
-  pick_meta_t                                      pick_meta;
-  sbk_comb_sum_t                                   pick_sum;
-  logic signed    [    EXP_BASE_W-1:0]             pick_exp;
-  logic           [                 K_W-1:0]       pick_k;
-  sbk_comb_lane_t [       ACC_LANES-1:0]           pick_lane;
-  sbk_comb_sum_t  [    TABLE_GROUPS-1:0]           pick_table;
-  logic           [    TABLE_GROUPS-1:0]           pick_table_neg;
-  logic           [  ACC_LANES-1:0][LANE_IDX_W-1:0] pick_index;
-  logic           [TABLE_GROUPS-1:0][ENTRY_W-1:0]   table_entry;
-  logic           [TABLE_GROUPS-1:0]               table_neg;
-  base_t                                           pick_base;
-  logic                                            bank_aligned;
+  logic                                              pick_go;
+  pick_meta_t                                        pick_meta;
+  sbk_comb_sum_t                                     pick_sum;
+  logic signed    [  EXP_BASE_W-1:0]                 pick_exp;
+  logic           [         K_W-1:0]                 pick_k;
+  sbk_comb_lane_t [   ACC_LANES-1:0]                 pick_lane;
+  sbk_comb_sum_t  [TABLE_GROUPS-1:0]                 pick_table;
+  logic           [TABLE_GROUPS-1:0]                 pick_table_neg;
+  logic           [   ACC_LANES-1:0][LANE_IDX_W-1:0] pick_index;
+  logic           [TABLE_GROUPS-1:0][   ENTRY_W-1:0] table_entry;
+  logic           [TABLE_GROUPS-1:0]                 table_neg;
+  base_t                                             pick_base;
+  base_t                                             round_base;
+  logic                                              bank_aligned;
+  logic                                              bank_split;
+  sbk_comb_lane_t [ ALIGN_PICKS-1:0]                 bank_upper;
 
   always_ff @(posedge clk) begin
     if (!rst_n) pick_go <= 1'b0;
@@ -134,6 +138,14 @@ module sbk_comb_stage2
   end
 
   assign bank_aligned = aligned_mode(bank_mode);
+  assign bank_split   = (bank_mode == MODE_DATA) && bin_setup[bank_token.ctx].data_split;
+
+  // A split data bin holds the upper half of alignment d in lane HALF_LANES + d.
+  always_comb begin
+    for (int s = 0; s < ALIGN_PICKS; s++) begin
+      bank_upper[s] = bank_lanes[LANE_IDX_W'(ALIGN_PICKS*int'(pick)+HALF_LANES+s)];
+    end
+  end
 
   // Dual and data picks take ALIGN_PICKS alignments, other modes the whole bank.
   always_comb begin
@@ -154,13 +166,12 @@ module sbk_comb_stage2
     end
   end
 
+  assign round_base = base_t'({bank_round, LANE_IDX_W'(0)});
+
   always_comb begin
-    case (bank_mode)
-      MODE_DUAL, MODE_DATA:
-        pick_base = base_t'({bank_round, LANE_IDX_W'(0)}) | base_t'(ALIGN_PICKS * int'(pick));
-      MODE_EXHAUSTIVE: pick_base = base_t'(pick) << SQ_IDX_W;
-      default:         pick_base = base_t'({bank_round, LANE_IDX_W'(0)});
-    endcase
+    if (bank_mode == MODE_EXHAUSTIVE) pick_base = base_t'(pick) << SQ_IDX_W;
+    else if (bank_aligned) pick_base = round_base | base_t'(ALIGN_PICKS * int'(pick));
+    else pick_base = round_base;
   end
 
   always_ff @(posedge clk) begin
@@ -172,8 +183,23 @@ module sbk_comb_stage2
     pick_exp        <= bin_setup[bank_token.ctx].exp_base;
     pick_k          <= bin_setup[bank_token.ctx].k;
     pick_sum        <= bank_sum;
+    if (bank_mode == MODE_PILOT) begin
+      pick_sum.re <= bank_sum.re + bank_upper_sum.re;
+      pick_sum.im <= bank_sum.im + bank_upper_sum.im;
+    end
     for (int s = 0; s < ACC_LANES; s++) begin
       pick_lane[s] <= bank_lanes[pick_index[s]];
+      if (bank_mode == MODE_PILOT) begin
+        pick_lane[s].minority.re <= bank_lanes[s].minority.re + bank_lanes[s].first.re;
+        pick_lane[s].minority.im <= bank_lanes[s].minority.im + bank_lanes[s].first.im;
+      end
+      if (bank_split && (s < ALIGN_PICKS)) begin
+        pick_lane[s].first.re  <= bank_lanes[pick_index[s]].first.re + bank_upper[s].first.re;
+        pick_lane[s].first.im  <= bank_lanes[pick_index[s]].first.im + bank_upper[s].first.im;
+        pick_lane[s].second.re <= bank_lanes[pick_index[s]].second.re + bank_upper[s].second.re;
+        pick_lane[s].second.im <= bank_lanes[pick_index[s]].second.im + bank_upper[s].second.im;
+        pick_lane[s].crossing  <= bank_lanes[pick_index[s]].crossing || bank_upper[s].crossing;
+      end
       if (bank_aligned && (s >= ALIGN_PICKS)) pick_lane[s].valid <= 1'b0;
     end
     for (int g = 0; g < TABLE_GROUPS; g++) begin
@@ -186,17 +212,17 @@ module sbk_comb_stage2
   // Pilot correlation, data sums and table entries
   // ===========================================================================
 
-  logic                                          part_go;
-  pick_meta_t                                    part_meta;
-  logic signed   [   EXP_BASE_W-1:0]             part_exp;
-  logic          [       SQ_IDX_W:0]             part_table_lanes;
-  sbk_comb_sum_t [    ACC_LANES-1:0]             part_pilot;
-  sbk_comb_sum_t [  ALIGN_PICKS-1:0]             part_same;
-  sbk_comb_sum_t [  ALIGN_PICKS-1:0]             part_differ;
-  sbk_comb_sum_t [ TABLE_GROUPS-1:0]             part_table;
-  logic          [    ACC_LANES-1:0]             part_valid;
-  logic          [    ACC_LANES-1:0]             part_flip;
-  logic          [  ALIGN_PICKS-1:0]             part_cross;
+  logic                             part_go;
+  pick_meta_t                       part_meta;
+  logic signed   [  EXP_BASE_W-1:0] part_exp;
+  logic          [      SQ_IDX_W:0] part_table_lanes;
+  sbk_comb_sum_t [   ACC_LANES-1:0] part_pilot;
+  sbk_comb_sum_t [ ALIGN_PICKS-1:0] part_same;
+  sbk_comb_sum_t [ ALIGN_PICKS-1:0] part_differ;
+  sbk_comb_sum_t [TABLE_GROUPS-1:0] part_table;
+  logic          [   ACC_LANES-1:0] part_valid;
+  logic          [   ACC_LANES-1:0] part_flip;
+  logic          [ ALIGN_PICKS-1:0] part_cross;
 
   always_ff @(posedge clk) begin
     if (!rst_n) part_go <= 1'b0;
@@ -237,11 +263,11 @@ module sbk_comb_stage2
   // Hypotheses
   // ===========================================================================
 
-  logic                         trial_go;
-  pick_meta_t                   trial_meta;
-  logic signed [EXP_BASE_W-1:0] trial_exp;
-  sbk_comb_sum_t [SQ_LANES-1:0] trial_value;
-  logic          [SQ_LANES-1:0] trial_valid;
+  logic                           trial_go;
+  pick_meta_t                     trial_meta;
+  logic signed   [EXP_BASE_W-1:0] trial_exp;
+  sbk_comb_sum_t [  SQ_LANES-1:0] trial_value;
+  logic          [  SQ_LANES-1:0] trial_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) trial_go <= 1'b0;
@@ -255,7 +281,8 @@ module sbk_comb_stage2
 
   // Where the pilot sum came out as -Y the data signs are turned too, which
   // gives -S and the same |S|^2, so the combination keeps its true signs.
-  // Data mode has Y = 0 and keeps only (+,+) and (+,-).
+  // Data mode has Y = 0 and keeps only (+,+) and (+,-). Its pilot sums are
+  // not zero when the upper lanes hold half of the blocks.
   for (genvar i = 0; i < SQ_LANES; i++) begin : g_trial
     localparam int SLOT = i / PAIRS;
     localparam int PAIR = i % PAIRS;
@@ -271,8 +298,8 @@ module sbk_comb_stage2
     always_comb begin
       case (part_meta.mode)
         MODE_DUAL, MODE_DATA: begin
-          left     = part_pilot[SLOT];
-          right    = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
+          left = (part_meta.mode == MODE_DATA) ? '0 : part_pilot[SLOT];
+          right = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
           subtract = FIRST_NEG ^ part_flip[SLOT];
           valid    = part_valid[SLOT] && ((PAIR < 2) || part_cross[SLOT])
                   && ((part_meta.mode == MODE_DUAL) || (PAIR == 0) || (PAIR == 2));
@@ -399,9 +426,9 @@ module sbk_comb_stage2
     end
   end
 
-  assign root      = node[1];
-  assign tree_go   = go_delay[DELAY-1];
-  assign tree_meta = meta_delay[DELAY-1];
+  assign root                = node[1];
+  assign tree_go             = go_delay[DELAY-1];
+  assign tree_meta           = meta_delay[DELAY-1];
 
   assign offered.valid       = root.valid;
   assign offered.combination = combination_of(tree_meta.mode, tree_meta.base, root.lane);
