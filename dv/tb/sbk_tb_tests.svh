@@ -91,6 +91,7 @@ class sbk_test_runner;
       "sched_timeout":   test_sched_timeout();
       "sched_partition": test_sched_partition();
       "tie_rule":        test_tie_rule();
+      "false_alarm":     test_false_alarm();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1426,4 +1427,10 @@ class sbk_test_runner;
 
 `include "sbk_tb_tests_modes.svh"
 `include "sbk_tb_tests_full.svh"
+
+  // ===========================================================================
+  // Statistical acceptance
+  // ===========================================================================
+
+`include "sbk_tb_tests_stats.svh"
 endclass

@@ -73,6 +73,9 @@ $(eval $(call top_test,cold_start_short,ax,cold_start,47,SBK_LAYOUT_SIZE,+SBK_TR
 $(eval $(call top_test,full_space_long,ax,full_space_long,48,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,full_space_joined,rx,full_space_joined,49,SBK_LAYOUT_SIZE))
 
+# False alarms of use case 2, four exhaustive K = 6 jobs of 16 bins on noise only
+$(eval $(call top_test,false_alarm,ax,false_alarm,60,SBK_LAYOUT_SIZE))
+
 # The scheduler does not yet accept mode 4 or pass B and the both bit in the
 # slot command, so these jobs are refused with BAD_MODE.
 KNOWN_FAILING += top_ax_full_space_long top_rx_full_space_joined
