@@ -175,6 +175,9 @@ the suite yet.
    Use case 1: 76 hypotheses, bit-exact records      top_ax_dual_short,
                                                      top_rx_dual_short,
                                                      top_ax_dual_full (acceptance)
+   Use case 1: detection statistic within 0.3 dB of  stats_statistic_error_short,
+   double precision from 32 to 45 dB-Hz              stats_statistic_error
+                                                     (acceptance)
    Use case 1: bin time, offload build               top_ax_bin_interval_short,
                                                      top_ax_bin_interval
                                                      (acceptance)
@@ -188,6 +191,12 @@ the suite yet.
                                                      top_ax_e5b_data
    Use case 2: exhaustive mode, K = 1 and 10 on      comb_limits_*, model_numpy,
    both channels                                     top_ax_exhaustive
+   Use case 2: false-alarm rate within a factor of   top_ax_false_alarm,
+   two of 10^-2 on noise only, exhaustive mode at    stats_false_alarm_short,
+   K = 6                                             top_ax_false_alarm_full,
+                                                     stats_false_alarm and
+                                                     stats_false_alarm_layout
+                                                     (acceptance)
    Full-code-space running sum, bit-exact, below     model_numpy,
    2^36 at 40 full-scale terms                       comb_full_space_*
    Full-code-space jobs, K = 1 on one and on both    model_numpy,
@@ -230,8 +239,8 @@ the suite yet.
    entry freed and context held                      not built
    ================================================= ==========================
 
-Full-length jobs run outside CI in ``make acceptance``. The false-alarm
-rate and the statistic's error against NumPy are not built yet.
+Full-length jobs and the sweeps over seeds run outside CI in ``make
+acceptance``.
 
 5.1 Cold Start
 --------------
@@ -255,6 +264,108 @@ size in the per-landing target, with five bins, one engine trial and three
 model trials. The layout size has one eighth of the samples per period, so
 its C/N0 is raised by 9 dB to keep the same signal-to-noise ratio per
 period.
+
+5.2 Statistical Acceptance
+--------------------------
+
+The statistics run on the engine where the run time allows, and otherwise
+on the transaction model, which stands for the engine only on a
+configuration where the two have matched bit for bit. The model runs are
+driven by the scripts in ``dv/stats``, which generate their own tiered L5
+signals and noise in 4-bit codes with the levels of the testbench (noise
+deviation 6 per component), load the code sets, snapshot and descriptor
+into the model's command-line driver and read back the record and the
+per-phase results. Each run has a short form in ``make test`` and a sweep
+in ``make acceptance``. Every run is seeded, so its figures repeat.
+
+The false-alarm rate of use case 2 is measured on noise only in exhaustive
+mode at ``K = 6``, which tests 32 sign patterns per phase. The threshold
+factor follows the lead paper's approximation ``ln N_eff = 0.6 K - 0.42``
+(natural logarithm) with ``T = K ln(N_eff / P_fa)``, which gives
+``T = 46.711`` for ``P_fa = 10^-2``. The descriptor holds ``T`` with 4
+fractional bits, and the tests round it to the nearest step, 747/16 =
+46.6875, which raises the predicted rate by 0.4 %. Because the noise mean
+is ``2 sigma_n^2``, the threshold is ``93.4 sigma_n^2``. The measured rate
+is the sum of record word 4 over the phases searched, that is the committed
+bins times ``W``. The bins of a job lie 1 kHz apart, so that their block
+correlations are uncorrelated. The runs are listed below, and each one
+fails when its rate lies outside 0.5 % to 2 %.
+
+.. table:: False-alarm runs
+
+   ========================= ======== ======= ==================== ===========
+   Test                      Runs on  Size    Jobs and bins        Phases
+   ========================= ======== ======= ==================== ===========
+   top_ax_false_alarm        Engine   Layout  4 jobs of 16 bins    16,384
+   stats_false_alarm_short   Model    Full    4 jobs of 8 bins     65,536
+   top_ax_false_alarm_full   Engine   Full    4 jobs of 8 bins     65,536
+   stats_false_alarm         Model    Full    200 jobs of 8 bins   3,276,800
+   stats_false_alarm_layout  Model    Layout  400 jobs of 16 bins  1,638,400
+   ========================= ======== ======= ==================== ===========
+
+The engine runs also compare every record with the model, so they show
+that the model stands for the engine on this configuration at both sizes.
+The model runs give the rate with a 95 % interval taken from the spread
+between jobs, which holds the error of each job's noise mean and the
+correlation of neighbouring phases as well as the count. They also give
+the rate of the same threshold on exact complex Gaussian operands of unit
+power, which separates the lead paper's approximation from the engine.
+``stats_false_alarm_layout`` repeats the configuration of
+``top_ax_false_alarm`` over 400 jobs and reports the spread of a run of four
+jobs, which is the confidence of that short test.
+
+The accuracy of the detection statistic of use case 1 is measured by
+``statistic_error.py``. It runs a dual L5 job at ``K = 10`` and the full
+size with one bin, matched to the signal's Doppler and code Doppler, on
+the model and on an independent double-precision NumPy implementation of
+the datapath specification fed the same 4-bit samples. The NumPy path
+resamples at the exact Catmull-Rom positions (with the full 30-bit
+fraction), removes the carrier with the exact phase ``j f_b``, correlates
+the overlapping ``2 N_P``-sample blocks against the zero-padded replica by
+FFT and forms the hypothesis sum of the dual mode in double precision. At
+the injected phase and bin, the model's statistic word, taken as
+``mantissa 2^(exponent - 64)``, is compared with the NumPy ``|S|^2`` of the
+hypothesis that the model's combination word names, scaled by ``(16 x 127
+x 65536)^2`` for the resampler's factor of 16, the carrier table's amplitude
+and the replica chip. The script reports whether that combination is the
+injected one. Each difference must lie within 0.3 dB. The sweep runs 32 to
+45 dB-Hz in steps of 1 dB with five seeds each, and the short run 32, 38
+and 45 dB-Hz with one seed. The model matched the engine bit for bit on
+dual L5 jobs at ``K = 10`` in ``top_ax_dual_short`` (layout size) and
+``top_ax_dual_full`` (full size, acceptance).
+
+The figures of the last runs are listed below with their make targets.
+
+.. table:: Statistical results
+
+   ============================ ================ ===============================
+   Test                         Target           Result
+   ============================ ================ ===============================
+   top_ax_false_alarm           make test        0.0101, 166 of 16,384 phases
+   stats_false_alarm_short      make test        0.0102 over 65,536 phases
+   top_ax_false_alarm_full      make acceptance  0.0109, 712 of 65,536 phases
+   stats_false_alarm            make acceptance  0.01035, 95 % interval 0.0102
+                                                 to 0.0105, against 0.0103 on
+                                                 Gaussian operands
+   stats_false_alarm_layout     make acceptance  0.0103, one run of four jobs
+                                                 spreads by 12.9 % (one standard
+                                                 deviation), no run of 100
+                                                 outside the factor of two
+   stats_statistic_error_short  make test        0.021 dB at most, 3 cells
+   stats_statistic_error        make acceptance  -0.016 to +0.021 dB, 70 cells
+   ============================ ================ ===============================
+
+The spread of ``top_ax_false_alarm`` puts the limits of its check 3.9
+standard deviations below and 7.8 above the expected rate, so a correct
+engine fails it with a probability well below 10^-3. Every job's noise mean
+is taken over ``N_P`` lags. At the layout size the rate of a single job
+spreads by 24 %, and the error of its noise mean gives about 60 % of that
+variance, so a single job would be a weak test. In 69 of
+the 70 cells of ``stats_statistic_error`` the model's combination is the
+injected one. In the remaining cell (33 dB-Hz, seed 1004) noise made
+another hypothesis win at the injected phase, in the model and in NumPy
+alike, and the comparison is made on that hypothesis, because the model
+reports only the winning statistic of a phase.
 
 6. Mutants
 ==========

@@ -96,4 +96,5 @@ $(eval $(call top_test,code_slip_full,ax,code_slip,34,))
 $(eval $(call top_test,dual_short_full,rx,dual_short,35,))
 $(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=1 +SBK_ENGINE_TRIALS=1))
 $(eval $(call top_test,cold_start_model,ax,cold_start,52,,+SBK_TRIALS=100 +SBK_ENGINE_TRIALS=0))
+$(eval $(call top_test,false_alarm_full,ax,false_alarm,61,,+SBK_JOBS=4 +SBK_BINS=8))
 endif

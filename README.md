@@ -89,6 +89,10 @@ Each figure names the make target that measured it.
 | Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,232,863 cycles | pass |
 | Full-size acceptance tests                          | `make acceptance` | 5 passed | all pass |
 | Bin interval at the layout size, K = 10             | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | 35,000 cycles (the full-size target scaled by N) |
+| Per-phase false-alarm rate on noise only, exhaustive mode, K = 6, T = 747/16 for P_fa = 10^-2, layout size, engine, records bit-exact | `make test` (`top_ax_false_alarm`) | 0.0101 (166 of 16,384 phases) | 0.005 to 0.02 |
+| The same at full size, engine, records bit-exact | `make acceptance` (`top_ax_false_alarm_full`) | 0.0109 (712 of 65,536 phases) | 0.005 to 0.02 |
+| The same at full size, model, 200 jobs | `make acceptance` (`stats_false_alarm`) | 0.01035, 95 % interval 0.0102 to 0.0105 | 0.005 to 0.02 |
+| Detection statistic against double-precision NumPy on the same 4-bit samples, dual L5, K = 10, full size, 32 to 45 dB-Hz, 70 cells | `make acceptance` (`stats_statistic_error`) | largest difference 0.021 dB | 0.3 dB |
 | Combiner cycles per phase, dual L5, K = 10          | `make test` (`comb_rate_s4`) | 10.00 | 12 |
 | Hypotheses per phase, dual L5, K = 10               | `make test` (`comb_*`, `model_numpy`) | 76 | 76 |
 | Accesses per phase, L5 pilot, K = 20                | `make test` (`model_numpy`, `comb_*`) | 180 | 180 |
@@ -130,7 +134,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Exhaustive, data and full-code-space combiner modes | Not built yet, so descriptors with these modes are refused |
 | Deficit scheduling, priority, partitions, timeouts and abort | Not built yet. Jobs are served one at a time, contexts in turn |
 | Result rings, the full register map and the C register header | Not built yet. Each context keeps its most recent record in registers |
-| Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
+| Cold-start detection rate | Not built yet |
 | Timing at 600 MHz | `make synth` meets the clock on the layout estimate in the receiver build (+20 ps) and misses it by 15 ps in the offload build. The netlist slack before buffering and sizing is negative in the FFT, sequencer, wipe, scheduler, peak unit and combiner, down to -152 ps (`doc/implementation.rst`) |
 | Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
 | `make coverage` fails | In its last run nine cover points were never hit, among them two bins open in the combiner at once, dual mode beyond K = 10 (not a legal setting, so the bin must become an ignored one) and pilot mode at K = 10. The target is not yet part of CI, because its Verilator builds take 10 to 20 minutes |
