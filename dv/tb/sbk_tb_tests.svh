@@ -114,6 +114,7 @@ class sbk_test_runner;
       "ring_error":      test_ring_error();
       "reset_ring_write": test_reset_ring_write();
       "tie_rule":        test_tie_rule();
+      "false_alarm":     test_false_alarm();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1465,4 +1466,10 @@ class sbk_test_runner;
 
 `include "sbk_tb_tests_modes.svh"
 `include "sbk_tb_tests_full.svh"
+
+  // ===========================================================================
+  // Statistical acceptance
+  // ===========================================================================
+
+`include "sbk_tb_tests_stats.svh"
 endclass

@@ -115,6 +115,10 @@ $(eval $(call top_test,full_space_joined,rx,full_space_joined,49,SBK_LAYOUT_SIZE
 $(eval $(call top_test,full_space_retry,ax,full_space_retry,50,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 
+# False alarms of use case 2, four exhaustive K = 6 jobs of 16 bins on noise only
+$(eval $(call top_test,false_alarm,ax,false_alarm,60,SBK_LAYOUT_SIZE))
+
+
 # =============================================================================
 # Acceptance tests at full size, with SBK_ACCEPTANCE=1
 # =============================================================================
@@ -132,4 +136,5 @@ $(eval $(call top_test,full_space_long_full,ax,full_space_long,37,))
 $(eval $(call top_test,full_space_joined_full,rx,full_space_joined,38,))
 $(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=4 +SBK_ENGINE_TRIALS=4))
 $(eval $(call top_test,cold_start_model,ax,cold_start,52,,+SBK_TRIALS=100 +SBK_ENGINE_TRIALS=0))
+$(eval $(call top_test,false_alarm_full,ax,false_alarm,61,,+SBK_JOBS=4 +SBK_BINS=8))
 endif
