@@ -102,11 +102,11 @@ module sbk_regs_ring_ax
 
       case (state)
         WRITER_IDLE: begin
-          if (start) begin
-            state       <= WRITER_LOW;
-            entry_base  <= base;
-            entry_index <= entry;
-          end
+          // The entry is taken every idle cycle, so only the state waits
+          // on the start decision
+          entry_base  <= base;
+          entry_index <= entry;
+          if (start) state <= WRITER_LOW;
         end
 
         // The entry add is split at the index width over two cycles, so

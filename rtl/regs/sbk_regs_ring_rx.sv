@@ -62,12 +62,14 @@ module sbk_regs_ring_rx
     end else begin
       case (state)
         FILL_IDLE: begin
+          // The entry is taken every idle cycle, so only the state waits
+          // on the start decision
+          fill_index <= '0;
+          fill_ctx   <= ctx;
+          fill_entry <= entry;
           if (start) begin
-            state      <= FILL_BUSY;
-            loading    <= 1'b1;
-            fill_index <= '0;
-            fill_ctx   <= ctx;
-            fill_entry <= entry;
+            state   <= FILL_BUSY;
+            loading <= 1'b1;
           end
         end
 
