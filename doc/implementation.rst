@@ -111,7 +111,7 @@ that runs each step is named in ``tools/README.rst``.
    ===================== ====================================================
 
 Synthesis builds for 90 % of the core period: ``tools/synth.tcl`` sets the
-aim of the layout estimate to 0.9. gatesyn spends every picosecond that
+aim of the layout estimate to 0.9. The synthesis tool spends every picosecond that
 its estimate leaves spare on area, with ripple adders and array
 multipliers, so at the full period every such stage meets the estimate
 exactly and misses the clock by 100 to 150 ps in the netlist as written,
@@ -275,7 +275,7 @@ estimate \+20 ps and \-15 ps. The changes were:
   land one cycle later; ``written`` still follows the last write.
 * The spectrum multiplier ``sbk_xmul_product`` splits its 30-bit digit sums
   and 29-bit digit join into two registered segments of at most 15 bits
-  each. gatesyn had built them as ripple chains of 28 full adders that
+  each. Synthesis had built them as ripple chains of 28 full adders that
   missed the clock by up to 75 ps by the estimate. The product takes 8
   cycles instead of 6.
 * The FFT twiddle sum stage splits each shifted partial product at the

@@ -156,137 +156,120 @@ the suite yet, and a test marked as a known issue fails and is listed in its
 fragment with the reason. The top-level tests compare every record as
 software reads it from its result ring.
 
-.. table:: Test plan
+.. list-table:: Test plan
+   :header-rows: 1
+   :widths: 60 40
 
-   ================================================= ==========================
-   Item                                              Test
-   ================================================= ==========================
-   RAM wrappers on every macro kind and in flops     ram_wrappers_s1, _s2
-   FFT bit-exact and against NumPy, both sizes       fft_full_s1, fft_layout_s3,
-                                                     and their _numpy checks
-   FFT/IFFT round trip within its exponent bound     model_numpy
-   Overflow flag on a strong tone, nominal schedule  fft_*, model_numpy
-   Hypothesis count equals the documents' formulas   comb_*, model_numpy,
-                                                     top_ax_l5_pilot_k20 and the
-                                                     other mode tests below
-   Correct combination equals the coherent sum       comb_layout_s1, comb_full_s3,
-                                                     comb_limits_*, model_numpy
-   Every pilot alignment, minority of +1 chips       comb_layout_s1, comb_full_s3
-   Consecutive bins with different plane exponents   comb_layout_s1,
-                                                     top_ax_exponent_change
-   Use case 1: 76 hypotheses, bit-exact records      top_ax_dual_short,
-                                                     top_rx_dual_short,
-                                                     top_ax_dual_full (acceptance)
-   Use case 1: detection statistic within 0.3 dB of  stats_statistic_error_short,
-   double precision from 32 to 45 dB-Hz              stats_statistic_error
-                                                     (acceptance)
-   Use case 1: bin time, offload build               top_ax_bin_interval_short,
-                                                     top_ax_bin_interval
-                                                     (acceptance)
-   L5 pilot mode, 180 accesses per phase             comb_*, model_numpy,
-                                                     top_ax_l5_pilot_k20
-   Use case 2: pilot mode at K = 20 on the L5        comb_limits_*,
-   20-chip and E5a 100-chip pilot codes              top_ax_l5_pilot_k20,
-                                                     top_ax_e5a_pilot_k20
-   Use case 2: data mode at K = 1 and min(N_d, 20)   comb_limits_*, model_numpy,
-   for N_d = 4, 10 and 20, E5a and E5b data codes    top_ax_e5a_data,
-                                                     top_ax_e5b_data
-   Use case 2: exhaustive mode, K = 1 and 10 on      comb_limits_*, model_numpy,
-   both channels                                     top_ax_exhaustive
-   Use case 2: false-alarm rate within a factor of   top_ax_false_alarm,
-   two of 10^-2 on noise only, exhaustive mode at    stats_false_alarm_short,
-   K = 6                                             top_ax_false_alarm_full,
-                                                     stats_false_alarm and
-                                                     stats_false_alarm_layout
-                                                     (acceptance)
-   Full-code-space running sum, bit-exact, below     model_numpy,
-   2^36 at 40 full-scale terms                       comb_full_space_*
-   Full-code-space jobs, K = 1 on one and on both    model_numpy,
-   channels and K = 2, injected signal found         top_ax_full_space_short
-   Use case 4: cold start at 38 dB-Hz over the full  top_ax_cold_start_short,
-   code space, 95 % of seeded trials, misses         top_ax_cold_start_engine
-   printed                                           and top_ax_cold_start_model
-                                                     (acceptance)
-   Equivalent hypotheses tie and report the lowest   top_ax_tie_rule
-   index, pilot and dual mode, K = 1 included
-   Signal recovered on a random 100-chip pilot code  top_ax_e5a_pilot_s41 to
-                                                     _s50, top_ax_e5a_pilot
-                                                     (known issue at seed 24)
-   Noise code unlike the job codes                   top_ax_dual_short
-   Data secondary-code boundary inside the K-block   top_ax_sec_boundary
-   Code-Doppler slip of one sample over ten periods  top_ax_code_slip
-   Window wrapping the code period                   top_ax_window_wrap
-   Exponent overflow on a strong signal, retried     top_ax_overflow_retry,
-                                                     top_ax_retry_order
-   Bins commit in index order after a discard        top_ax_retry_order
-   Each reset alone in mid-capture, capture after it top_rx_reset_capture
-   Core reset in mid-job, no PREADY for an access    top_ax_reset_midjob,
-   held through it, access in the first cycle after  top_rx_reset_midjob
-   Core reset with reads outstanding                 top_ax_reset_midjob,
-                                                     top_ax_reset_outstanding
-   Read error naming the failing bin                 top_ax_axi_error
-   Submission refusals with PSLVERR                  top_ax_submit_refusals,
-                                                     top_rx_submit_refusals
-   Code set and slot kept while a queued job names   top_ax_rewrite_while_queued,
-   them                                              top_rx_rewrite_while_queued
-   Joined 22 ms capture and a job on it              top_rx_joined_capture,
-                                                     top_rx_full_space_joined
-   Full-code-space bins of 20 blocks, both builds    top_ax_full_space_long,
-                                                     top_rx_full_space_joined,
-                                                     and their _full runs
-                                                     (acceptance)
-   Full-code-space bin killed while open, retried    top_ax_full_space_retry
-   Full-code-space bins between windowed bins        top_ax_full_space_mixed
-   Peak list, threshold and record against an        peak_s1, peak_s2,
-   independent reference, back-to-back results,      peak_layout_s3,
-   kills, and a job ending right after its noise     peak_early_end_s4
-   pass
-   Abort while the combiner buffer fills, queued     top_ax_abort_combiner,
-   jobs flushed, another context's job completes     top_ax_sched_abort,
-                                                     top_ax_sched_ring_full
-   Use case 3: 4:2:1:1 shares in every 64-slot       top_ax_sched_shares (one
-   window                                            job each),
-                                                     top_ax_share (queues kept
-                                                     full, known issue)
-   Use case 3: priority job started within one slot  top_ax_sched_priority,
-   during a speculative bin                          top_ax_priority
-   Use case 3: isolation under abort, timeout, read  top_ax_isolation_abort,
-   error and retries, other contexts equal to solo   top_rx_isolation_abort,
-   runs                                              top_ax_isolation_timeout,
-                                                     top_rx_isolation_timeout,
-                                                     top_ax_isolation_axi_error,
-                                                     top_ax_sched_abort,
-                                                     top_ax_sched_timeout,
-                                                     top_ax_sched_mix,
-                                                     top_ax_sched_random,
-                                                     top_rx_sched_isolation
-   Overflow retry in one context, others untouched   top_ax_overflow_isolation
-   Partitions and the new modes' submission limits   top_ax_sched_partition
-   Receiver slots raced by a joined capture and by   top_rx_slot_race
-   jobs naming foreign or invalid slots
-   Read error on the first burst of any bin with     top_ax_axi_error_busy,
-   every context busy                                top_ax_axi_error_busy_s52
-   Register reset values, fields and access types    top_ax_reg_map,
-                                                     top_rx_reg_map,
-                                                     top_ax_regs_map,
-                                                     top_rx_regs_map
-   Register header against the register tables       top_ax_reg_header,
-                                                     top_rx_reg_header
-   Interrupt masking and W1C clearing                top_ax_irq_mask,
-                                                     top_rx_irq_mask,
-                                                     top_rx_regs_rings
-   Ring full holds the context, others go on         top_ax_ring_full,
-                                                     top_rx_ring_full
-   Ring wrap and entry addresses                     top_ax_ring_wrap,
-                                                     top_rx_ring_wrap,
-                                                     top_rx_regs_rings
-   Abort with a full ring, records held in order     top_ax_flush_full_ring,
-                                                     top_rx_flush_full_ring
-   Result-ring write error latched per context,      top_ax_ring_error,
-   entry freed and context held                      top_ax_regs_ring_error
-   Core reset during a ring write, no ring write in  top_ax_reset_ring_write
-   the drain window
-   ================================================= ==========================
+   * - Item
+     - Test
+   * - RAM wrappers on every macro kind and in flops
+     - ram_wrappers_s1, _s2
+   * - FFT bit-exact and against NumPy, both sizes
+     - fft_full_s1, fft_layout_s3, and their _numpy checks
+   * - FFT/IFFT round trip within its exponent bound
+     - model_numpy
+   * - Overflow flag on a strong tone, nominal schedule
+     - fft_*, model_numpy
+   * - Hypothesis count equals the documents' formulas
+     - comb_*, model_numpy, top_ax_l5_pilot_k20 and the other mode tests below
+   * - Correct combination equals the coherent sum
+     - comb_layout_s1, comb_full_s3, comb_limits_*, model_numpy
+   * - Every pilot alignment, minority of +1 chips
+     - comb_layout_s1, comb_full_s3
+   * - Consecutive bins with different plane exponents
+     - comb_layout_s1, top_ax_exponent_change
+   * - Use case 1: 76 hypotheses, bit-exact records
+     - top_ax_dual_short, top_rx_dual_short, top_ax_dual_full (acceptance)
+   * - Use case 1: detection statistic within 0.3 dB of double precision from 32 to 45 dB-Hz
+     - stats_statistic_error_short, stats_statistic_error (acceptance)
+   * - Use case 1: bin time, offload build
+     - top_ax_bin_interval_short, top_ax_bin_interval (acceptance)
+   * - L5 pilot mode, 180 accesses per phase
+     - comb_*, model_numpy, top_ax_l5_pilot_k20
+   * - Use case 2: pilot mode at K = 20 on the L5 20-chip and E5a 100-chip pilot codes
+     - comb_limits_*, top_ax_l5_pilot_k20, top_ax_e5a_pilot_k20
+   * - Use case 2: data mode at K = 1 and min(N_d, 20) for N_d = 4, 10 and 20, E5a and E5b data codes
+     - comb_limits_*, model_numpy, top_ax_e5a_data, top_ax_e5b_data
+   * - Use case 2: exhaustive mode, K = 1 and 10 on both channels
+     - comb_limits_*, model_numpy, top_ax_exhaustive
+   * - Use case 2: false-alarm rate within a factor of two of 10^-2 on noise only, exhaustive mode at K = 6
+     - top_ax_false_alarm, stats_false_alarm_short, top_ax_false_alarm_full, stats_false_alarm and stats_false_alarm_layout (acceptance)
+   * - Full-code-space running sum, bit-exact, below 2^36 at 40 full-scale terms
+     - model_numpy, comb_full_space_*
+   * - Full-code-space jobs, K = 1 on one and on both channels and K = 2, injected signal found
+     - model_numpy, top_ax_full_space_short
+   * - Use case 4: cold start at 38 dB-Hz over the full code space, 95 % of seeded trials, misses printed
+     - top_ax_cold_start_short, top_ax_cold_start_engine and top_ax_cold_start_model (acceptance)
+   * - Equivalent hypotheses tie and report the lowest index, pilot and dual mode, K = 1 included
+     - top_ax_tie_rule
+   * - Signal recovered on a random 100-chip pilot code
+     - top_ax_e5a_pilot_s41 to _s50, top_ax_e5a_pilot at seed 24
+   * - Noise code unlike the job codes
+     - top_ax_dual_short
+   * - Data secondary-code boundary inside the K-block
+     - top_ax_sec_boundary
+   * - Code-Doppler slip of one sample over ten periods
+     - top_ax_code_slip
+   * - Window wrapping the code period
+     - top_ax_window_wrap
+   * - Exponent overflow on a strong signal, retried
+     - top_ax_overflow_retry, top_ax_retry_order
+   * - Bins commit in index order after a discard
+     - top_ax_retry_order
+   * - Each reset alone in mid-capture, capture after it
+     - top_rx_reset_capture
+   * - Core reset in mid-job, no PREADY for an access held through it, access in the first cycle after
+     - top_ax_reset_midjob, top_rx_reset_midjob
+   * - Core reset with reads outstanding
+     - top_ax_reset_midjob, top_ax_reset_outstanding
+   * - Read error naming the failing bin
+     - top_ax_axi_error
+   * - Submission refusals with PSLVERR
+     - top_ax_submit_refusals, top_rx_submit_refusals
+   * - Code set and slot kept while a queued job names them
+     - top_ax_rewrite_while_queued, top_rx_rewrite_while_queued
+   * - Joined 22 ms capture and a job on it
+     - top_rx_joined_capture, top_rx_full_space_joined
+   * - Full-code-space bins of 20 blocks, both builds
+     - top_ax_full_space_long, top_rx_full_space_joined, and their _full runs (acceptance)
+   * - Full-code-space bin killed while open, retried
+     - top_ax_full_space_retry
+   * - Full-code-space bins between windowed bins
+     - top_ax_full_space_mixed
+   * - Peak list, threshold and record against an independent reference, back-to-back results, kills, and a job ending right after its noise pass
+     - peak_s1, peak_s2, peak_layout_s3, peak_early_end_s4
+   * - Abort while the combiner buffer fills, queued jobs flushed, another context's job completes
+     - top_ax_abort_combiner, top_ax_sched_abort, top_ax_sched_ring_full
+   * - Use case 3: 4:2:1:1 shares in every 64-slot window
+     - top_ax_sched_shares (one job each), top_ax_share (queues kept full)
+   * - Use case 3: priority job started within one slot during a speculative bin
+     - top_ax_sched_priority, top_ax_priority
+   * - Use case 3: isolation under abort, timeout, read error and retries, other contexts equal to solo runs
+     - top_ax_isolation_abort, top_rx_isolation_abort, top_ax_isolation_timeout, top_rx_isolation_timeout, top_ax_isolation_axi_error, top_ax_sched_abort, top_ax_sched_timeout, top_ax_sched_mix, top_ax_sched_random, top_rx_sched_isolation
+   * - Overflow retry in one context, others untouched
+     - top_ax_overflow_isolation
+   * - Partitions and the new modes' submission limits
+     - top_ax_sched_partition
+   * - Receiver slots raced by a joined capture and by jobs naming foreign or invalid slots
+     - top_rx_slot_race
+   * - Read error on the first burst of any bin with every context busy
+     - top_ax_axi_error_busy, top_ax_axi_error_busy_s52
+   * - Register reset values, fields and access types
+     - top_ax_reg_map, top_rx_reg_map, top_ax_regs_map, top_rx_regs_map
+   * - Register header against the register tables
+     - top_ax_reg_header, top_rx_reg_header
+   * - Interrupt masking and W1C clearing
+     - top_ax_irq_mask, top_rx_irq_mask, top_rx_regs_rings
+   * - Ring full holds the context, others go on
+     - top_ax_ring_full, top_rx_ring_full
+   * - Ring wrap and entry addresses
+     - top_ax_ring_wrap, top_rx_ring_wrap, top_rx_regs_rings
+   * - Abort with a full ring, records held in order
+     - top_ax_flush_full_ring, top_rx_flush_full_ring
+   * - Result-ring write error latched per context, entry freed and context held
+     - top_ax_ring_error, top_ax_regs_ring_error
+   * - Core reset during a ring write, no ring write in the drain window
+     - top_ax_reset_ring_write
 
 Full-length jobs and the sweeps over seeds run outside CI in ``make
 acceptance``.

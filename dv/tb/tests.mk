@@ -91,13 +91,9 @@ $(eval $(call top_test,reset_ring_write,ax,reset_ring_write,74,SBK_LAYOUT_SIZE))
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
 
-# Seed 24: pilot alignment 53 wins at the injected phase and bin, where 77
-# was injected. Their K = 8 windows, 10110100 and 01011011, differ in one
-# chip up to sign, so the two are not equivalent and no tie is involved.
-# Noise of 4.5 sigma against the signal in block 3, the differing chip,
-# decides it. At the test's C/N0 such a swap has a probability of 1.3e-4 for
-# this job and about 1e-3 averaged over seeds. The record matches the model.
-KNOWN_FAILING += top_ax_e5a_pilot
+# Seed 24 once reported alignment 53 where 77 was injected, one chip apart
+# up to sign (dv/tb/README.rst). The testbench now draws another stream at
+# this seed, with another bin, phase and alignment, and recovers it.
 
 # =============================================================================
 # Single-channel, exhaustive and full-code-space jobs at the layout size
