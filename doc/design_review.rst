@@ -97,8 +97,10 @@ and the budgets. Its findings and their fixes are listed below.
      - High
      - The threshold is T times the mean, and the mean is taken over all
        N_P lags.
-     - Not yet covered. Every record checks the noise mean and threshold
-       bit for bit, but the false-alarm measurement at K = 6 is not built.
+     - ``top_ax_false_alarm`` measures the per-phase rate at K = 6 on
+       the engine, and ``top_ax_false_alarm_full`` and
+       ``stats_false_alarm`` at full size in ``make acceptance``. Every
+       record checks the noise mean and threshold bit for bit.
    * - DR-7
      - A job of context B is admitted on slot 1 while an earlier joined
        capture of context A overwrites slot 1, and B's later bins run on
@@ -146,7 +148,10 @@ and the budgets. Its findings and their fixes are listed below.
      - The test target runs short jobs and a short bin-time measurement.
        Full jobs and statistics run in a separate acceptance target.
      - ``make test`` and ``make acceptance``, whose run times are given
-       in the README. The cold-start trials are not built yet.
+       in the README. The cold-start trials run as
+       ``top_ax_cold_start_short`` in the test target and as
+       ``top_ax_cold_start_engine`` and ``top_ax_cold_start_model`` in the
+       acceptance target.
 
 3. Findings on the Revised Plan
 ===============================
@@ -185,9 +190,10 @@ below with their fixes.
      - A result-ring write fails on the AXI port and the failure cannot be
        reported in a record.
      - Medium
-     - None yet. Ring writes over AXI are a later release and are not
-       built.
-     - Not yet covered. Result rings are not built.
+     - The engine latches the first failed job number in RING_ERROR, frees
+       the queue entry, raises the context's interrupt and serves the
+       context no slot until software clears the error.
+     - ``top_ax_ring_error``, ``top_ax_regs_ring_error``
    * - R2-4
      - Reads outstanding at a core reset return after it and are taken as
        samples of the next job.
