@@ -484,7 +484,8 @@ context.
    ======== ==================================================================
 
 The record status takes the values below. Peaks beyond the peak count
-are zero.
+are zero, and words 2 and 3 are zero when the job ended before its noise
+result committed.
 
 .. table:: Record status
 

@@ -110,8 +110,8 @@ figures were measured by the named test alone
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
 | Per-landing tests, formal proofs included | `make test` | @TESTS@ | all pass |
-| Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | @BININT@ | 280,000 cycles |
-| Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | @DUALFULL@ | pass |
+| Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
+| Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,233,321 cycles | pass |
 | Bin interval at the layout size, K = 10 | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | 35,000 cycles (the full-size target scaled by N) |
 | Combiner cycles per phase, dual L5, K = 10 | `make test` (`comb_rate_s4`) | 10.00 | 12 |
 | Combiner cycles per phase, exhaustive, K = 10 | `make test` (`comb_mode_rate_s23`) | 8.00 | 12 |
