@@ -111,7 +111,7 @@ def source_lines(path):
         yield number, text
 
 
-def candidates(root):
+def candidates(root, excluded):
     control, other = [], []
     for unit in UNITS:
         folder = root / "rtl" / unit
@@ -125,6 +125,8 @@ def candidates(root):
             if "generated" in "".join(path.read_text().splitlines()[:10]).lower():
                 continue
             relative = path.relative_to(root).as_posix()
+            if any(re.search(pattern, relative) for pattern in excluded):
+                continue
             for number, text in source_lines(path):
                 code = text.split("//", 1)[0].rstrip()
                 if not any(apply(code) for _, apply in OPERATORS):
@@ -203,6 +205,18 @@ def main():
     parser.add_argument("--seed", default=DEFAULT_SEED)
     parser.add_argument("--scratch", default="build/mutants", help="folder for the draw's own files")
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument(
+        "--fill",
+        type=int,
+        help="add rows until the table holds this many, with control rows as near half of all as the draw allows",
+    )
+    parser.add_argument(
+        "--exclude",
+        action="append",
+        default=[],
+        metavar="REGEX",
+        help="leave out files whose path matches, decided before the draw",
+    )
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -214,17 +228,30 @@ def main():
     rows = read_table(table)
     if rows and not args.add:
         sys.exit(f"draw_mutants: {args.table} exists, and later draws only add rows (use --add)")
-    if args.count % 2:
-        sys.exit("draw_mutants: the count must be even, half of it in control logic")
+
+    # New rows of each kind
+    if args.fill is not None:
+        missing = args.fill - len(rows)
+        if missing <= 0:
+            sys.exit(f"draw_mutants: {args.table} already holds {len(rows)} rows")
+        control_rows = sum(row["id"].startswith("C") for row in rows)
+        wanted = {"C": min(missing, max(0, args.fill // 2 - control_rows))}
+        wanted["O"] = missing - wanted["C"]
+    else:
+        if args.count % 2:
+            sys.exit("draw_mutants: the count must be even, half of it in control logic")
+        wanted = {"C": args.count // 2, "O": args.count // 2}
 
     # Sites already in the table are not drawn again
     taken = {f"{row['file']}:{row['line']}" for row in rows}
-    control, other = candidates(root)
+    control, other = candidates(root, args.exclude)
     control = [site for site in control if site not in taken]
     other = [site for site in other if site not in taken]
-    half = args.count // 2
-    if len(control) < half or len(other) < half:
-        sys.exit(f"draw_mutants: {len(control)} control and {len(other)} other sites, {half} of each needed")
+    if len(control) < wanted["C"] or len(other) < wanted["O"]:
+        sys.exit(
+            f"draw_mutants: {len(control)} control and {len(other)} other sites,"
+            f" {wanted['C']} and {wanted['O']} needed"
+        )
 
     # The table's length keeps a later draw apart from the first
     source = scratch / "random-source.bin"
@@ -232,7 +259,7 @@ def main():
 
     for prefix, sites in (("C", control), ("O", other)):
         number = next_id(rows, prefix)
-        for site in shuf_draw(sites, half, source, scratch):
+        for site in shuf_draw(sites, wanted[prefix], source, scratch):
             file_name, line = site.rsplit(":", 1)
             text = (root / file_name).read_text().splitlines()[int(line) - 1].strip()
             code, marker, comment = text.partition("//")
