@@ -419,32 +419,99 @@ reports only the winning statistic of a phase.
 6. Mutants
 ==========
 
-Thirty one-line faults are drawn once across the unit folders by
+Thirty one-line faults are drawn across the unit folders by
 ``scripts/draw_mutants.py``, half of them on control lines. The draw uses
 ``shuf`` with a fixed random source, so it can be repeated, and each site
 takes its fault from a fixed list of operators. The table
 ``dv/mutants/mutants.tsv`` holds each row's id, file, line, old text, new
-text and covering test. Control rows have ids ``C01`` to ``C15`` and the
-others ``O01`` to ``O15``.
+text and check. Control rows have ids starting with ``C`` and the others
+ids starting with ``O``. The id of a row that has left the table is not
+given again.
 
 The table is committed before any run, and later draws only add rows
-(``--add``). A row leaves the table only if it does not build or its line
-is gone. ``scripts/run_mutants.sh`` applies each mutant to a copy of the
-tree under ``build/mutants``, compiles its test first and then runs it. A
+(``--add``, with ``--fill 30`` to bring the table back to thirty rows with
+control rows as near half as the draw allows). A row leaves the table only
+if it does not build or its line is gone. When an edit elsewhere in a file
+moves a row's line, the row's line number is changed to where its unchanged
+text now stands, because the runner refuses a line that no longer reads as
+drawn. ``scripts/run_mutants.sh`` applies each mutant to a copy of the tree
+under ``build/mutants``, compiles its test first and then runs it. A
 compile failure is reported as a build error, never as a kill, and a
-wall-clock time-out decides nothing. ``make mutants`` runs every row, four
-at a time, and fails on a survivor, a build error, an undecided row or more
-than two waivers.
+wall-clock time-out decides nothing, while a failure of a testbench's cycle
+watchdog is a kill. ``make mutants`` runs every row, four at a time, and
+fails on a survivor, a build error, an undecided row or more than two
+waivers.
 
-Row O10 was removed because it does not build. The first run left ten
-survivors, which were resolved as follows: O15 by the new test
-``fft_saturate_layout_s8``, C10 and C13 by the existing tests
-``top_ax_retry_order`` and ``top_rx_submit_refusals``, O01, O04, O07 and O11
-by equivalence runs, and C04 and O03 by the two waivers whose reasons stand
-in the table. O08 changes the peak unit's comparison with list entry 0 for
-a result that follows another in the next cycle, which the combiner never
-produces at the top level, so the peak unit's own testbench kills it in
-``peak_s1``.
+6.1 Rows that left the table
+----------------------------
+
+Six rows have left the table. They are listed in the following table.
+
+.. table:: Rows removed from the mutant table
+
+   ===== ============================ ==========================================
+   Row   Drawn line                   Reason
+   ===== ============================ ==========================================
+   O10   rtl/xmul/sbk_xmul_pkg.sv:35  Does not build, because the fault gives
+                                      two members of ``sbk_spec_e`` the same
+                                      value
+   C06   rtl/sched/sbk_sched.sv:589   Line gone with the rewritten scheduler
+   C10   rtl/sched/sbk_sched.sv:411   Line gone with the rewritten scheduler
+   C12   rtl/sched/sbk_sched.sv:458   Line gone with the rewritten scheduler
+   C13   rtl/sched/sbk_sched.sv:166   Line gone with the rewritten scheduler
+   O09   rtl/sched/sbk_sched.sv:500   Line gone with the rewritten scheduler
+   ===== ============================ ==========================================
+
+The text of C06 (``if (jobs.end_ready) begin``) still occurs inside a
+longer statement of the new scheduler, but no line reads as drawn, so the
+row was not followed.
+
+6.2 Second draw
+---------------
+
+With the five scheduler rows gone, the table held 11 control rows and 13
+others. A second draw with ``--add --fill 30`` added the control rows C16
+to C19 and the rows O16 and O17, so the table holds 15 of each. It took
+its sites from the current unit folders, the register unit and the new
+scheduler files included, and left out ``sbk_comb_stage1.sv``,
+``sbk_comb_stage2.sv``, ``sbk_sched_check.sv`` and ``sbk_fft_twiddle.sv``
+(``--exclude``), whose pipelines were being rearranged for timing, so that
+new rows do not fall on lines about to move. No row landed in
+``rtl/sched`` or ``rtl/regs``. The rows were committed before they were
+run.
+
+6.3 Results
+-----------
+
+Every row is decided. The outcome of each kind of check is given in the
+following table.
+
+.. table:: Mutant outcomes
+
+   ============ ===== ==========================================================
+   Outcome      Rows  Ids
+   ============ ===== ==========================================================
+   Killed       24    C01 to C03, C05, C07 to C09, C11, C14 to C19, O02, O05,
+                      O06, O08, O12 to O17
+   Equivalent   4     O01, O04, O07 and O11, each by ``formal/mutants/ID.eqy``
+   Waived       2     C04 and O03, with the reasons given in the table
+   ============ ===== ==========================================================
+
+The first run left ten survivors. O15 was resolved by the new test
+``fft_saturate_layout_s8``, O01, O04, O07 and O11 by equivalence runs, and
+C04 and O03 by the two waivers. O08 changes the peak unit's comparison with
+list entry 0 for a result that follows another in the next cycle, which the
+combiner never produces at the top level, so the peak unit's own
+testbench kills it in ``peak_s1``. The other survivors of that run were
+scheduler rows that have since left the table.
+
+C16 lets the wipe unit's request list take an entry on every cycle in which
+the reader is ready, with or without a request. The list tags are used
+only to drop the beats of killed work, so a job without an abort passes
+(``top_ax_dual_short``). After an abort, later beats meet stale entries
+marked killed and are dropped, and ``top_rx_isolation_abort`` stops on its
+cycle watchdog with five jobs outstanding. ``top_ax_sched_mix`` also kills
+it.
 
 7. Formal Proofs
 ================
