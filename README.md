@@ -126,7 +126,7 @@ figures were measured by the named test alone
 | Use case 3, four backlogged contexts at 4:2:1:1, slots per context in every 64-slot window | `make test` (`top_ax_share`, `top_ax_sched_shares`) | within one slot of the share | within one slot |
 | Use case 3, priority job's first slot after its submission | `make test` (`top_ax_priority`, `top_ax_sched_priority`) | within one slot | within one slot |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
-| Mutants | `make mutants` | @MUTANTS@ | none survives, at most 2 waived |
+| Mutants: 30 one-line RTL faults | `make mutants` | 24 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles), scheduler job engine end and issue (bounded, 24 cycles) | `make test` (`formal_*`) | all pass | all pass |
 | Synthesis, full size, slow corner | `make synth` | @SYNTH@ | 600 MHz |
 
