@@ -109,7 +109,7 @@ figures were measured by the named test alone
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
-| Per-landing tests, formal proofs included | `make test` | @TESTS@ | all pass |
+| Per-landing tests, formal proofs included | `make test` | 142 passed, 0 failed | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
 | Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,233,321 cycles | pass |
 | Bin interval at the layout size, K = 10 | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | 35,000 cycles (the full-size target scaled by N) |
@@ -128,7 +128,7 @@ figures were measured by the named test alone
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
 | Mutants: 30 one-line RTL faults | `make mutants` | 24 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles), scheduler job engine end and issue (bounded, 24 cycles) | `make test` (`formal_*`) | all pass | all pass |
-| Synthesis, full size, slow corner | `make synth` | @SYNTH@ | 600 MHz |
+| Synthesis, full size, slow corner | `make synth` | receiver +122 ps and +2 ps, offload +120 ps and -5.7 ps (3 endpoints), by the layout estimate and in the netlist before buffering and sizing, measured before the new combiner modes, scheduler and register unit were merged (`doc/implementation.rst`) | 600 MHz |
 
 ## Running the Checks
 
@@ -140,7 +140,7 @@ make lint elab test mutants
 
 `make test` prints one line per test and ends with `N passed, M failed`.
 `make acceptance` adds the full-size jobs and the statistical runs, and
-`make synth` synthesizes both builds at the full size. @RUNTIMES@ The tools
+`make synth` synthesizes both builds at the full size. The tools
 that run each step, their versions and their commands are in
 `tools/README.rst`. The test organisation and the known-failing convention
 are described in `doc/verification.rst`.
@@ -158,7 +158,7 @@ Simulation uses the project's own behavioural models of the macros in
 
 | Item | Reason |
 |------|--------|
-@TIMING@
+| Timing at 600 MHz | The last `make synth` figures predate the new combiner modes, scheduler and register unit. Then the clock was met by the layout estimate in both builds (+122 ps receiver, +120 ps offload) and in the receiver build's netlist, and the offload netlist missed by 5.7 ps on 3 endpoints in the FFT twiddle partial-product stage (`real_mag_q` to `partial_q`). Synthesis aims at 90 % of the period, because synthesis spends any spare time on area (`doc/implementation.rst`, sections 3 and 4.5) |
 | Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
 | `make coverage` not re-run | The last figures (99.5 % lines, 97.8 % branches, nine cover points never hit) predate the data, exhaustive and full-code-space modes, the scheduler's job engines and the register unit with its rings. The target is not part of CI, because its Verilator builds take 10 to 40 minutes |
 | Pilot and dual recovery checks can miss on noise | An alignment one chip away from the injected one can win at the test's C/N0. The analysed case (`top_ax_e5a_pilot`, seed 24, under an earlier random stream of the testbench) swapped alignments 53 and 77 with a probability of 1.3e-4 for that job (`dv/tb/README.rst`). With the current stream the test passes |
