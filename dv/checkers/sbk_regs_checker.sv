@@ -36,6 +36,7 @@ module sbk_regs_checker
     // rings
     input logic                               ring_start,
     input logic                               ring_busy,
+    input logic                               ring_idle,
     input logic [CTX_W-1:0]                   ring_ctx,
     input logic                               ring_fire,
     input logic                               ring_failed,
@@ -180,27 +181,57 @@ module sbk_regs_checker
     for (int c = 0; c < CTX; c++) occupancy[c] = ring_head[c] - ring_tail[c];
   end
 
+  // Software may move a tail back or shrink a ring after the scheduler has
+  // ended a job on its room, and that record is written all the same. The
+  // room checks of the context then stand aside until its next record ends.
+  int               room          [CTX];
+  int               room_before;
+  logic             check_pending;
+  logic [CTX_W-1:0] check_ctx;
+  logic             check_head_moved;
+  logic [  CTX-1:0] room_taken;
+  logic [  CTX-1:0] room_lost;
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      room[c] = int'(entries(size_used[c])) - int'(occupancy[c]);
+      room_lost[c] = room_taken[c] || (check_pending && check_ctx == CTX_W'(c) &&
+                                       room[c] + int'(check_head_moved) < room_before);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_pending    <= 1'b0;
+      check_ctx        <= '0;
+      check_head_moved <= 1'b0;
+      room_before      <= 0;
+      room_taken       <= '0;
+    end else begin
+      check_pending    <= geometry_write;
+      check_ctx        <= geometry_ctx;
+      check_head_moved <= ring_fire && !ring_failed && ring_ctx == geometry_ctx;
+      room_before      <= room[geometry_ctx];
+      for (int c = 0; c < CTX; c++) begin
+        if (ring_fire && ring_ctx == CTX_W'(c)) room_taken[c] <= 1'b0;
+        else if (room_lost[c]) room_taken[c] <= 1'b1;
+      end
+    end
+  end
+
   assert_start_room :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    ring_start |-> (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(
+    ring_start && !room_lost[record_ctx] |->
+        (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(
       size_used[record_ctx]
   ))
   else $error("sbk_regs: context %0d record started on a full ring", record_ctx);
 
-  // Software may shrink a ring or move its tail back while a record is being
-  // written, and the check then stands aside until the next record.
-  logic geometry_changed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || ring_start) geometry_changed <= 1'b0;
-    else if (geometry_write && geometry_ctx == ring_ctx) geometry_changed <= 1'b1;
-  end
-
   assert_head_bound :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    ring_fire && !ring_failed && !geometry_changed |->
+    ring_fire && !ring_failed && !room_lost[ring_ctx] |->
         (RING_COUNT_W + 1)'(occupancy[ring_ctx]) < entries(
       size_used[ring_ctx]
   ))
@@ -211,11 +242,28 @@ module sbk_regs_checker
   assert_record_room :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    record_valid && !ring_busy |->
+    record_valid && !ring_busy && !room_lost[record_ctx] |->
         (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(
       size_used[record_ctx]
   ))
   else $error("sbk_regs: context %0d record %0d arrived at a full ring", record_ctx, record_job);
+
+  // A base or size write during a ring write moves the entry address that
+  // the burst is compared with, so that check waits for the next record.
+  logic geometry_changed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_start) geometry_changed <= 1'b0;
+    else if (geometry_write && geometry_ctx == ring_ctx) geometry_changed <= 1'b1;
+  end
+
+  // A record that reached the registers is never refused
+  assert_record_taken :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    record_valid && !ring_busy && ring_idle |-> ring_start
+  )
+  else $error("sbk_regs: context %0d record %0d refused by the ring writer", record_ctx, record_job);
 
   assert_ring_one_record :
   assert property (@(posedge clk) disable iff (!rst_n) ring_start |-> !ring_busy)
@@ -375,6 +423,7 @@ bind sbk_regs sbk_regs_checker #(
     .record_job(records.record.job),
     .ring_start(ring_start),
     .ring_busy(ring_busy),
+    .ring_idle(ring_idle),
     .ring_ctx(ring_ctx),
     .ring_fire(record_fire),
     .ring_failed(ring_failed),

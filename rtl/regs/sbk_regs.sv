@@ -189,7 +189,11 @@ module sbk_regs
   assign record_ctx  = records.record.ctx;
   assign ring_words  = record_words(records.record);
   assign start_entry = ring_head[record_ctx] & entry_mask[record_ctx];
-  assign ring_start  = records.valid && ring_idle && !ring_busy && !ring_full[record_ctx];
+
+  // A record is never refused here. The scheduler ends a job only when its
+  // ring has room, and a RING_TAIL or RING_SIZE write after that end must not
+  // hold the record port that every context shares.
+  assign ring_start  = records.valid && ring_idle && !ring_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
