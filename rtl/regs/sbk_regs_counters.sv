@@ -26,9 +26,10 @@ module sbk_regs_counters
 
   // The sums of a record are formed while its ring write is in flight: the
   // context's counters are selected in one cycle, then the low and high
-  // halves are added in the next two, and the result is committed whole
-  // when the write ends. A clear during the write makes the commit take
-  // the record alone.
+  // halves are added in the next two. When the write ends the sums, or the
+  // record's fields alone after a clear during the write, are held, and
+  // they are committed a cycle later together with RECORD_COUNT. A clear in
+  // that cycle also leaves the record's fields alone.
   localparam int SUMS = 3;
   localparam int HALF_W = 16;
   localparam logic [2:0] SUM_READY = 3'd4;
@@ -64,6 +65,9 @@ module sbk_regs_counters
 
       if (sum_phase == 3'd1) sum_base <= sum_current;
 
+      // the base is free once the sums are added, so it keeps the fields
+      if (record_fire) sum_base <= sum_delta;
+
       for (int i = 0; i < SUMS; i++) begin
         if (sum_phase == 3'd2) begin
           sum_low[i] <= {1'b0, sum_base[i][HALF_W-1:0]} + {1'b0, sum_delta[i][HALF_W-1:0]};
@@ -74,6 +78,7 @@ module sbk_regs_counters
             sum_low[i][HALF_W-1:0]
           };
         end
+        if (record_fire && (sum_cleared || sum_clear_now)) sum_total[i] <= sum_delta[i];
       end
     end
   end
@@ -116,15 +121,11 @@ module sbk_regs_counters
         end
       end
 
-      if (record_fire) begin
-        if (sum_cleared || sum_clear_now) begin
-          bin_count[ring_ctx]  <= sum_delta[0];
-          hypotheses[ring_ctx] <= sum_delta[1];
-          accesses[ring_ctx]   <= sum_delta[2];
-        end else begin
-          bin_count[ring_ctx]  <= sum_total[0];
-          hypotheses[ring_ctx] <= sum_total[1];
-          accesses[ring_ctx]   <= sum_total[2];
+      for (int c = 0; c < CTX; c++) begin
+        if (record_event[c]) begin
+          bin_count[c]  <= clear[c] ? sum_base[0] : sum_total[0];
+          hypotheses[c] <= clear[c] ? sum_base[1] : sum_total[1];
+          accesses[c]   <= clear[c] ? sum_base[2] : sum_total[2];
         end
       end
     end
