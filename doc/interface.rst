@@ -174,8 +174,11 @@ The global registers sit at the bottom of the map.
 ID, VERSION and BUILD identify the block and its build. Writing 1 to
 bit ``c`` of CONTROL clears the counters of context ``c`` (RECORD_COUNT,
 SLOT_COUNT, BIN_COUNT, HYPOTHESES and ACCESSES), and an event counted in
-the same cycle counts after the clear. Bit 8 of CONTROL gates every
-interrupt output at once.
+the same cycle counts after the clear. A record is counted when its ring
+write ends, so a clear written while the record's write is in flight
+(in the offload build, until its write response) leaves RECORD_COUNT at 1
+and the other counters at the record's own fields once the write ends.
+Bit 8 of CONTROL gates every interrupt output at once.
 
 A code set is written as 325 words. Words 0 to 319 hold primary chips
 ``32w`` to ``32w + 31`` in bits 0 to 31, words 320 to 323 hold secondary
@@ -314,6 +317,9 @@ new record. The context's interrupt status bit is set at the same time. A contex
 and gets no slot until software advances RING_TAIL, and the other contexts
 go on. The scheduler ends a job only when the context's ring has an entry
 for its record, counting a record being written as holding an entry.
+This room check at the job end is the only one. The ring writer takes
+every record that reaches it, so a full ring of one context never holds
+back the records of another.
 
 A write response with an error latches the job number in RING_ERROR, frees
 the queue entry, sets the interrupt status bit and holds the context,
@@ -328,6 +334,15 @@ RING_BASE and RING_SIZE apply from the next record whose write starts.
 Software should change them only while the ring is empty and no job of the
 context is queued. A smaller size with records still unread leaves the
 ring full until software has read down to the new size.
+
+A RING_TAIL write that moves the tail back, or a smaller RING_SIZE, takes
+effect at once but cannot stop a record whose job has already ended. That
+record is still written, to entry ``RING_HEAD mod 2^RING_SIZE`` under the
+RING_BASE and RING_SIZE in force when its write starts, and RING_HEAD
+advances. It can therefore overwrite a record that the new tail counts as
+unread, and the ring stays full until software has read down to its size.
+Software avoids this by moving RING_TAIL only forward, to a value between
+RING_TAIL and RING_HEAD.
 
 2.6 Scheduling
 --------------
@@ -559,20 +574,26 @@ order can occur and software must accept both.
    Ring read and ring write     In the receiver build an APB read of the ring
                                 window takes the RAM port, and the record write
                                 waits a cycle. Entries between RING_TAIL and
-                                RING_HEAD never change
-   RING_TAIL and ring write     Both take effect. A record is written only to
-                                an entry that the ring has free, so no unread
-                                record is overwritten. Room made by the tail
-                                write is seen from the next cycle
+                                RING_HEAD do not change while software moves
+                                RING_TAIL only forward
+   RING_TAIL and ring write     Both take effect. Room made by the tail write
+                                is seen from the next cycle. A tail moved back
+                                after a job's end does not stop that job's
+                                record, which is written at RING_HEAD and can
+                                overwrite an unread record (section 2.5)
    RING_BASE or RING_SIZE       The write applies from the next record whose
-   and ring write               write starts
+   and ring write               write starts. A smaller size after a job's end
+                                does not stop that job's record (section 2.5)
    Two contexts' records        Written one at a time, in the order in which
                                 the datapath ends the jobs. The order between
                                 contexts is free
    IRQ_STATUS clear and set     The bit stays set
    RING_ERROR clear and a       The new failure is latched as the first, with
    failed write                 its job number
-   CONTROL clear and a count    The counter holds the new event alone
+   CONTROL clear and a count    The counter holds the new event alone. A
+                                record's event is the end of its ring write,
+                                so a clear while the write is in flight leaves
+                                the record's fields alone
    SUBMIT and a full queue      QUEUE_FULL with PSLVERR, nothing is queued, and
                                 the queue is unchanged
    SUBMIT after ABORT           The submission waits until the scheduler has
@@ -603,6 +624,5 @@ order can occur and software must accept both.
    decision                     write and a slot decision in the same cycle
                                 is free
    Ring write and a held        A record that reaches the registers while its
-   context                      context is held is written if its ring has
-                                room
+   context                      context is held is written
    ============================ ================================================

@@ -424,8 +424,11 @@ from the peak unit, so the scheduler must count a job that it has ended as
 holding an entry until ``done_valid`` names its context. ``held`` is the latched ring error. ``slot_valid``
 pulses count SLOT_COUNT.
 
-A record on the record interface starts a ring write when no other write
-is in flight and its ring is not full. The registers raise ``ready`` only
+A record on the record interface starts a ring write as soon as no other
+write is in flight. The writer never refuses a record for a full ring,
+because the scheduler ends a job only on ``ring_room``, and a RING_TAIL or
+RING_SIZE write after that end must not stall the record port that every
+context shares. The registers raise ``ready`` only
 when the entry has been written or its write has failed, so the peak unit
 holds the record until then and the scheduler frees the queue entry after
 the ring write. The ring writer of the receiver build stages one word a
@@ -436,5 +439,8 @@ computes the entry address, then drives the address and the first data
 beat together and advances each channel on its own handshake, and waits
 for the write response. It issues no write for 4,096 cycles after reset
 and drops any response meanwhile. The counters add a record's 32-bit sums
-over two cycles while its ring write is in flight, low halves first, and
-commit them when the write ends.
+over two cycles while its ring write is in flight, low halves first. When
+the write ends they hold the sums, or the record's fields alone if a
+counter clear of the context came while the write was in flight, and they
+commit them in the next cycle together with RECORD_COUNT. A clear in that
+cycle also leaves the record's fields alone.
