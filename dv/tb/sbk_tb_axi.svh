@@ -49,6 +49,7 @@ class sbk_axi_memory;
   int              awready_percent   = 60;
   int              wready_percent    = 70;
   int              max_write_latency = 200;
+  int              bvalid_percent    = 70;
   sbk_axi_write    aw_queue[$];
   bit [127:0]      w_beats[$];
   bit [127:0]      w_bursts[$][$];
@@ -187,7 +188,7 @@ class sbk_axi_memory;
           `SBK_ERROR(("AXI burst at 0x%010h matches no open snapshot request", vif.araddr));
         end else begin
           burst.tag = tag;
-          if (inject_armed && !injected && first && !tag.noise
+          if (inject_armed && !injected && first && tag.noise == inject_tag.noise
               && tag.ctx == inject_tag.ctx && tag.job == inject_tag.job && tag.bin == inject_tag.bin) begin
             burst.error      = 1'b1;
             burst.error_beat = $urandom_range(15, 0);
@@ -349,7 +350,7 @@ class sbk_axi_memory;
       if (vif.bvalid === 1'b1 && vif.bready !== 1'b1) begin
         vif.bvalid <= 1'b1;
       end else if (responses.size() != 0 && responses[0].due_cycle <= sbk_hub::core_cycle
-                   && $urandom_range(99, 0) < 70) begin
+                   && $urandom_range(99, 0) < bvalid_percent) begin
         vif.bvalid <= 1'b1;
         vif.bid    <= 4'd0;
         vif.bresp  <= responses[0].error ? 2'b10 : 2'b00;

@@ -15,9 +15,16 @@ module sbk_tb_record_monitor
   input logic        ready,
   input sbk_record_t record
 );
+  bit waiting;
+
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && valid === 1'b1 && ready === 1'b1)
+    if (rst_n === 1'b1 && valid === 1'b1 && !waiting)
+      sbk_tb_pkg::sbk_hub::record_offered[record.ctx] = $realtime;
+    if (rst_n === 1'b1 && valid === 1'b1 && ready === 1'b1) begin
       sbk_tb_pkg::sbk_hub::records.push_back(record);
+      sbk_tb_pkg::sbk_hub::record_taken[record.ctx] = $realtime;
+    end
+    waiting <= (rst_n === 1'b1 && valid === 1'b1 && ready !== 1'b1);
   end
 endmodule
 

@@ -149,6 +149,8 @@ package sbk_tb_pkg;
     static sbk_slot_event_t  slots[$];
     static sbk_plane_event_t plane_headers[$];
     static bit               linked;
+    static realtime          record_offered[4];
+    static realtime          record_taken[4];
     static int               errors;
 
     // Work of this tag was named by a kill pulse

@@ -140,7 +140,7 @@ class sbk_scoreboard;
     end
 
     // a job ended before its noise pass committed has no noise mean or threshold
-    if (job.end_status inside {STATUS_ABORTED, STATUS_TIMEOUT} && !noise_committed(job)) begin
+    if ((job.end_status inside {STATUS_ABORTED, STATUS_TIMEOUT} || job.expect_axi_error) && !noise_committed(job)) begin
       job.expected[2] = '0;
       job.expected[3] = '0;
     end

@@ -114,6 +114,15 @@ class sbk_test_runner;
       "ring_error":      test_ring_error();
       "reset_ring_write": test_reset_ring_write();
       "tie_rule":        test_tie_rule();
+      "retry_reissue":   test_retry_reissue();
+      "retry_tag_reuse": test_retry_tag_reuse();
+      "retry_priority_race": test_retry_priority_race();
+      "priority_offsets": test_priority_offsets();
+      "share_hold":      test_share_hold();
+      "ring_tail_rewrite": test_ring_tail_rewrite();
+      "timeout_cases":   test_timeout_cases();
+      "noise_pass_end":  test_noise_pass_end();
+      "counter_clear":   test_counter_clear();
       "false_alarm":     test_false_alarm();
       default:           $fatal(1, "unknown test %s", name);
     endcase
@@ -1459,6 +1468,7 @@ class sbk_test_runner;
 
 `include "sbk_tb_tests_sched.svh"
 `include "sbk_tb_tests_regs.svh"
+`include "sbk_tb_tests_review.svh"
 
   // ===========================================================================
   // Single-channel, exhaustive and full-code-space tests

@@ -87,6 +87,20 @@ $(eval $(call top_test,flush_full_ring,rx,flush_full_ring,72,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,ring_error,ax,ring_error,73,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_ring_write,ax,reset_ring_write,74,SBK_LAYOUT_SIZE))
 
+# Retries, priority, rings, timeouts and counters at their corner cases
+$(eval $(call top_test,retry_reissue,ax,retry_reissue,81,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,retry_tag_reuse,ax,retry_tag_reuse,82,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,retry_priority_race,ax,retry_priority_race,83,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_offsets,ax,priority_offsets,84,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,ring_tail_rewrite,ax,ring_tail_rewrite,85,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,ring_tail_rewrite,rx,ring_tail_rewrite,86,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,share_hold,ax,share_hold,87,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,timeout_cases,ax,timeout_cases,88,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,noise_pass_end,ax,noise_pass_end,89,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,noise_pass_end,rx,noise_pass_end,90,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,counter_clear,ax,counter_clear,91,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,counter_clear,rx,counter_clear,92,SBK_LAYOUT_SIZE))
+
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
