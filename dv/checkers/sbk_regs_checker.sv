@@ -36,7 +36,10 @@ module sbk_regs_checker
     // rings
     input logic                               ring_start,
     input logic                               ring_busy,
-    input logic                               ring_idle,
+    input logic                               writer_free,
+    input logic                               park_take,
+    input logic [CTX_W-1:0]                   start_ctx,
+    input logic [  CTX-1:0]                   parked,
     input logic [CTX_W-1:0]                   ring_ctx,
     input logic                               ring_fire,
     input logic                               ring_failed,
@@ -182,8 +185,8 @@ module sbk_regs_checker
   end
 
   // Software may move a tail back or shrink a ring after the scheduler has
-  // ended a job on its room, and that record is written all the same. The
-  // room checks of the context then stand aside until its next record ends.
+  // ended a job on its room, and that record is then parked. The arrival and
+  // head checks of the context stand aside until its next record ends.
   int               room          [CTX];
   int               room_before;
   logic             check_pending;
@@ -222,11 +225,10 @@ module sbk_regs_checker
   assert_start_room :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    ring_start && !room_lost[record_ctx] |->
-        (RING_COUNT_W + 1)'(occupancy[record_ctx]) < entries(
-      size_used[record_ctx]
+    ring_start |-> (RING_COUNT_W + 1)'(occupancy[start_ctx]) < entries(
+      size_used[start_ctx]
   ))
-  else $error("sbk_regs: context %0d record started on a full ring", record_ctx);
+  else $error("sbk_regs: context %0d record started on a full ring", start_ctx);
 
   assert_head_bound :
   assert property (
@@ -257,13 +259,17 @@ module sbk_regs_checker
     else if (geometry_write && geometry_ctx == ring_ctx) geometry_changed <= 1'b1;
   end
 
-  // A record that reached the registers is never refused
+  // A free writer takes the record on the port, or parks it
   assert_record_taken :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    record_valid && !ring_busy && ring_idle |-> ring_start
+    record_valid && writer_free && !parked[record_ctx] |-> ring_start || park_take
   )
-  else $error("sbk_regs: context %0d record %0d refused by the ring writer", record_ctx, record_job);
+  else $error("sbk_regs: context %0d record %0d held at an idle writer", record_ctx, record_job);
+
+  assert_park_one :
+  assert property (@(posedge clk) disable iff (!rst_n) park_take |-> !parked[record_ctx])
+  else $error("sbk_regs: context %0d parked a second record", record_ctx);
 
   assert_ring_one_record :
   assert property (@(posedge clk) disable iff (!rst_n) ring_start |-> !ring_busy)
@@ -274,7 +280,7 @@ module sbk_regs_checker
   else $error("sbk_regs: record counters committed before their sums were added");
 
   assert_ready_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n) record_ready |-> ring_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) record_ready |-> ring_fire || park_take)
   else $error("sbk_regs: record taken before its ring entry was written");
 
   // ===========================================================================
@@ -423,7 +429,10 @@ bind sbk_regs sbk_regs_checker #(
     .record_job(records.record.job),
     .ring_start(ring_start),
     .ring_busy(ring_busy),
-    .ring_idle(ring_idle),
+    .writer_free(writer_free),
+    .park_take(park_take),
+    .start_ctx(start_ctx),
+    .parked(parked),
     .ring_ctx(ring_ctx),
     .ring_fire(record_fire),
     .ring_failed(ring_failed),

@@ -156,6 +156,7 @@ module sbk_regs
   logic [  CTX-1:0][  RING_COUNT_W:0] occupancy_after;
   logic [  CTX-1:0]                   ring_full;
   logic [  CTX-1:0]                   room_after;
+  logic [  CTX-1:0]                   parked;
 
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
@@ -166,7 +167,8 @@ module sbk_regs
       entry_mask[c] = ~({RING_COUNT_W{1'b1}} << size_used[c]);
       occupancy[c] = ring_head[c] - ring_tail[c];
       occupancy_after[c] = {1'b0, occupancy[c]} +
-          (RING_COUNT_W + 1)'(ring_busy && ring_ctx == CTX_W'(c));
+          (RING_COUNT_W + 1)'(ring_busy && ring_ctx == CTX_W'(c)) +
+          (RING_COUNT_W + 1)'(parked[c]);
       ring_full[c] = |(occupancy[c] & ~entry_mask[c]);
       room_after[c] = !(|(occupancy_after[c] & ~{1'b0, entry_mask[c]}));
     end
@@ -186,25 +188,79 @@ module sbk_regs
   logic                          ring_read;
   logic [            31:0]       ring_read_data;
 
-  assign record_ctx  = records.record.ctx;
-  assign ring_words  = record_words(records.record);
-  assign start_entry = ring_head[record_ctx] & entry_mask[record_ctx];
+  // A record offered in the cycle in which a ring register is written
+  // waits a cycle, so that it sees the new tail, size and base.
+  logic geometry_write;
 
-  // A record is never refused here. The scheduler ends a job only when its
-  // ring has room, and a RING_TAIL or RING_SIZE write after that end must not
-  // hold the record port that every context shares.
-  assign ring_start  = records.valid && ring_idle && !ring_busy;
+  assign geometry_write = apb_state == APB_HELD && held_write && held_context &&
+                          (held_offset == ADDR_RING_TAIL || held_offset == ADDR_RING_SIZE ||
+                           held_offset == ADDR_RING_BASE_LO || held_offset == ADDR_RING_BASE_HI);
+
+  // A record whose ring lost its room after its job ended (a RING_TAIL moved
+  // back or a smaller RING_SIZE) is taken off the record port and parked, so
+  // the records of the other contexts go on. It is written, ahead of the
+  // port, once its ring has room again.
+  sbk_record_t [  CTX-1:0] park_record;
+  logic        [  CTX-1:0] park_ready;
+  logic                    park_any;
+  logic        [CTX_W-1:0] park_pick;
+  logic                    writer_free;
+  logic                    commit_wait;
+  logic                    park_start;
+  logic                    port_start;
+  logic                    park_take;
+  logic        [CTX_W-1:0] start_ctx;
+  logic                    ring_from_park;
+  sbk_record_t             write_record;
+
+  always_comb begin
+    park_any  = 1'b0;
+    park_pick = '0;
+    for (int c = CTX - 1; c >= 0; c--) begin
+      park_ready[c] = parked[c] && !ring_full[c];
+      if (park_ready[c]) begin
+        park_any  = 1'b1;
+        park_pick = CTX_W'(c);
+      end
+    end
+  end
+
+  assign record_ctx   = records.record.ctx;
+  assign writer_free  = ring_idle && !ring_busy && !commit_wait && !geometry_write;
+  assign park_start   = writer_free && park_any;
+  assign port_start   = writer_free && !park_any && records.valid && !parked[record_ctx] &&
+                        !ring_full[record_ctx];
+  assign park_take    = writer_free && !park_any && records.valid && !parked[record_ctx] &&
+                        ring_full[record_ctx];
+  assign ring_start   = park_start || port_start;
+  assign start_ctx    = park_start ? park_pick : record_ctx;
+  assign start_entry  = ring_head[start_ctx] & entry_mask[start_ctx];
+  assign write_record = ring_from_park ? park_record[ring_ctx] : records.record;
+  assign ring_words   = record_words(write_record);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ring_busy <= 1'b0;
-      ring_ctx  <= '0;
-    end else if (ring_start) begin
-      ring_busy <= 1'b1;
-      ring_ctx  <= record_ctx;
-    end else if (ring_done) begin
-      ring_busy <= 1'b0;
+      ring_busy      <= 1'b0;
+      ring_ctx       <= '0;
+      ring_from_park <= 1'b0;
+      parked         <= '0;
+    end else begin
+      if (ring_start) begin
+        ring_busy      <= 1'b1;
+        ring_ctx       <= start_ctx;
+        ring_from_park <= park_start;
+      end else if (ring_done) begin
+        ring_busy <= 1'b0;
+      end
+
+      if (park_take) parked[record_ctx] <= 1'b1;
+      if (park_start) parked[park_pick] <= 1'b0;
     end
+  end
+
+  // parked data, meaningful only while its flag is set
+  always_ff @(posedge clk) begin
+    if (park_take) park_record[record_ctx] <= records.record;
   end
 
   if (RECEIVER) begin : g_ring_rx
@@ -213,7 +269,7 @@ module sbk_regs
         .clk       (clk),
         .rst_n     (rst_n),
         .start     (ring_start),
-        .ctx       (record_ctx),
+        .ctx       (start_ctx),
         .entry     (start_entry[RING_RX_LOG2_MAX-1:0]),
         .words     (ring_words),
         .idle      (ring_idle),
@@ -251,7 +307,7 @@ module sbk_regs
         .rst_n (rst_n),
         .axi   (axi_wr),
         .start (ring_start),
-        .base  (ring_base[record_ctx]),
+        .base  (ring_base[start_ctx]),
         .entry (start_entry[RING_ENTRY_W-1:0]),
         .words (ring_words),
         .idle  (ring_idle),
@@ -638,7 +694,7 @@ module sbk_regs
   logic [CTX-1:0] irq_clear;
   logic [CTX-1:0] error_clear;
 
-  assign record_fire = records.valid && ring_done;
+  assign record_fire = ring_done;
   assign irq_clear   = write_global && offset == ADDR_IRQ_STATUS ? apb.pwdata[CTX-1:0] : '0;
 
   always_comb begin
@@ -671,7 +727,7 @@ module sbk_regs
           ring_error_more[ring_ctx] <= 1'b1;
         end else if (ring_failed) begin
           ring_error[ring_ctx]     <= 1'b1;
-          ring_error_job[ring_ctx] <= records.record.job;
+          ring_error_job[ring_ctx] <= write_record.job;
         end else begin
           ring_head[ring_ctx] <= ring_head[ring_ctx] + 1'b1;
         end
@@ -693,9 +749,10 @@ module sbk_regs
       .ring_busy        (ring_busy),
       .ring_ctx         (ring_ctx),
       .record_fire      (record_fire),
-      .bins_done        (records.record.bins_done),
-      .record_hypotheses(records.record.hypotheses),
-      .record_accesses  (records.record.accesses),
+      .commit_wait      (commit_wait),
+      .bins_done        (write_record.bins_done),
+      .record_hypotheses(write_record.hypotheses),
+      .record_accesses  (write_record.accesses),
       .slot_valid       (contexts.slot_valid),
       .slot_ctx         (contexts.slot_ctx),
       .record_count     (record_count),
@@ -705,7 +762,7 @@ module sbk_regs
       .accesses         (accesses)
   );
 
-  assign records.ready      = ring_done;
+  assign records.ready      = (ring_done && !ring_from_park) || park_take;
   assign contexts.ring_room = ring_room;
   assign contexts.held      = ring_error;
 
