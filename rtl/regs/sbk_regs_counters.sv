@@ -15,6 +15,7 @@ module sbk_regs_counters
     input  logic [BIN_W-1:0]       bins_done,
     input  logic [     31:0]       record_hypotheses,
     input  logic [     31:0]       record_accesses,
+    output logic                   commit_wait,
     input  logic                   slot_valid,
     input  logic [CTX_W-1:0]       slot_ctx,
     output logic [  CTX-1:0][31:0] record_count,
@@ -26,10 +27,11 @@ module sbk_regs_counters
 
   // The sums of a record are formed while its ring write is in flight: the
   // context's counters are selected in one cycle, then the low and high
-  // halves are added in the next two. When the write ends the sums, or the
-  // record's fields alone after a clear during the write, are held, and
-  // they are committed a cycle later together with RECORD_COUNT. A clear in
-  // that cycle also leaves the record's fields alone.
+  // halves are added in the next two. The whole record is committed two
+  // cycles after its write ends, the delay of a CONTROL write's clear, and
+  // a clear in any cycle up to the commit leaves the record's fields alone.
+  // The next write waits one cycle after the end, so that its counters are
+  // selected after the commit.
   localparam int SUMS = 3;
   localparam int HALF_W = 16;
   localparam logic [2:0] SUM_READY = 3'd4;
@@ -42,6 +44,8 @@ module sbk_regs_counters
   logic [     2:0]           sum_phase;
   logic                      sum_cleared;
   logic                      sum_clear_now;
+  logic                      commit_valid;
+  logic [CTX_W-1:0]          commit_ctx;
 
   assign sum_delta = {record_accesses, record_hypotheses, 32'(bins_done)};
   assign sum_current = {accesses[ring_ctx], hypotheses[ring_ctx], bin_count[ring_ctx]};
@@ -49,12 +53,17 @@ module sbk_regs_counters
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sum_phase   <= '0;
-      sum_cleared <= 1'b0;
-      sum_base    <= '0;
-      sum_low     <= '0;
-      sum_total   <= '0;
+      sum_phase    <= '0;
+      sum_cleared  <= 1'b0;
+      sum_base     <= '0;
+      sum_low      <= '0;
+      sum_total    <= '0;
+      commit_valid <= 1'b0;
+      commit_ctx   <= '0;
     end else begin
+      commit_valid <= record_fire;
+      if (record_fire) commit_ctx <= ring_ctx;
+
       if (ring_start) begin
         sum_phase   <= 3'd1;
         sum_cleared <= 1'b0;
@@ -79,6 +88,7 @@ module sbk_regs_counters
           };
         end
         if (record_fire && (sum_cleared || sum_clear_now)) sum_total[i] <= sum_delta[i];
+        if (commit_valid && clear[commit_ctx]) sum_total[i] <= sum_base[i];
       end
     end
   end
@@ -94,11 +104,13 @@ module sbk_regs_counters
       slot_event   <= '0;
     end else begin
       for (int c = 0; c < CTX; c++) begin
-        record_event[c] <= record_fire && ring_ctx == CTX_W'(c);
+        record_event[c] <= commit_valid && commit_ctx == CTX_W'(c);
         slot_event[c]   <= slot_valid && slot_ctx == CTX_W'(c);
       end
     end
   end
+
+  assign commit_wait = commit_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
