@@ -174,11 +174,12 @@ The global registers sit at the bottom of the map.
 ID, VERSION and BUILD identify the block and its build. Writing 1 to
 bit ``c`` of CONTROL clears the counters of context ``c`` (RECORD_COUNT,
 SLOT_COUNT, BIN_COUNT, HYPOTHESES and ACCESSES), and an event counted in
-the same cycle counts after the clear. A record is counted when its ring
-write ends, so a clear written while the record's write is in flight
-(in the offload build, until its write response) leaves RECORD_COUNT at 1
-and the other counters at the record's own fields once the write ends.
-Bit 8 of CONTROL gates every interrupt output at once.
+the same cycle counts after the clear. A record is counted in the cycle
+in which its ring write ends, and a CONTROL write whose setup phase is no
+later than that cycle comes first. A clear written while the record's
+write is in flight (in the offload build, until its write response)
+therefore leaves RECORD_COUNT at 1 and the other counters at the record's
+own fields. Bit 8 of CONTROL gates every interrupt output at once.
 
 A code set is written as 325 words. Words 0 to 319 hold primary chips
 ``32w`` to ``32w + 31`` in bits 0 to 31, words 320 to 323 hold secondary
@@ -309,17 +310,23 @@ in the offload build it reads as 0. The core reset does not clear the
 entries, so an entry holds a record only between RING_TAIL and RING_HEAD.
 
 Records are written one at a time, in the order in which the datapath ends
-the jobs, so every context's records reach its ring in queue order. The
-queue entry of a job is freed when its ring write ends. RING_HEAD advances
+the jobs except for a parked record (below), so every context's records
+reach its ring in queue order. The queue entry of a job is freed when its
+ring write ends, or when its record is parked. RING_HEAD advances
 when the entry is completely written (in the offload build, at its write
 response), so an entry read after RING_HEAD has moved past it holds the
 new record. The context's interrupt status bit is set at the same time. A context whose ring is full keeps its next record
 and gets no slot until software advances RING_TAIL, and the other contexts
 go on. The scheduler ends a job only when the context's ring has an entry
 for its record, counting a record being written as holding an entry.
-This room check at the job end is the only one. The ring writer takes
-every record that reaches it, so a full ring of one context never holds
-back the records of another.
+A record can still reach the registers with no entry free, when software
+moved RING_TAIL back or wrote a smaller RING_SIZE after its job ended. Such
+a record is parked. It leaves the datapath, so the other contexts go on
+and its queue entry is freed, and it is written once software has made
+room. RING_HEAD, the interrupt status bit and the counters change only
+when it is written. A context has at most one record parked, and the
+parked record counts as holding an entry, so no further job of the
+context ends before it is written.
 
 A write response with an error latches the job number in RING_ERROR, frees
 the queue entry, sets the interrupt status bit and holds the context,
@@ -334,15 +341,6 @@ RING_BASE and RING_SIZE apply from the next record whose write starts.
 Software should change them only while the ring is empty and no job of the
 context is queued. A smaller size with records still unread leaves the
 ring full until software has read down to the new size.
-
-A RING_TAIL write that moves the tail back, or a smaller RING_SIZE, takes
-effect at once but cannot stop a record whose job has already ended. That
-record is still written, to entry ``RING_HEAD mod 2^RING_SIZE`` under the
-RING_BASE and RING_SIZE in force when its write starts, and RING_HEAD
-advances. It can therefore overwrite a record that the new tail counts as
-unread, and the ring stays full until software has read down to its size.
-Software avoids this by moving RING_TAIL only forward, to a value between
-RING_TAIL and RING_HEAD.
 
 2.6 Scheduling
 --------------
@@ -526,8 +524,8 @@ are zero.
 
 Each reset may be asserted alone at any time. The core reset returns every
 register, queue and unit of the core domain to its reset state and drops
-any job in progress without a record, including a record whose ring write
-has started. From the first core clock edge of the reset until it ends,
+any job in progress without a record, including a parked record and one
+whose ring write has started. From the first core clock edge of the reset until it ends,
 PREADY, RREADY and BREADY stay low and no AXI request is issued. An APB
 access in progress when the reset begins is dropped without PREADY and
 must be started again. The first APB access after the reset may begin in
@@ -574,16 +572,19 @@ order can occur and software must accept both.
    Ring read and ring write     In the receiver build an APB read of the ring
                                 window takes the RAM port, and the record write
                                 waits a cycle. Entries between RING_TAIL and
-                                RING_HEAD do not change while software moves
-                                RING_TAIL only forward
-   RING_TAIL and ring write     Both take effect. Room made by the tail write
-                                is seen from the next cycle. A tail moved back
-                                after a job's end does not stop that job's
-                                record, which is written at RING_HEAD and can
-                                overwrite an unread record (section 2.5)
+                                RING_HEAD never change
+   RING_TAIL and ring write     Both take effect. A record is written only to
+                                an entry that the ring has free, so no unread
+                                record is overwritten. A record that finds no
+                                free entry because the tail moved back after
+                                its job ended is parked (section 2.5). Room
+                                made by the tail write is seen from the next
+                                cycle, and a record that arrives as the write
+                                completes sees the new tail
    RING_BASE or RING_SIZE       The write applies from the next record whose
-   and ring write               write starts. A smaller size after a job's end
-                                does not stop that job's record (section 2.5)
+   and ring write               write starts, including one that arrives as
+                                the write completes. A record that a smaller
+                                size leaves with no free entry is parked
    Two contexts' records        Written one at a time, in the order in which
                                 the datapath ends the jobs. The order between
                                 contexts is free
@@ -591,9 +592,9 @@ order can occur and software must accept both.
    RING_ERROR clear and a       The new failure is latched as the first, with
    failed write                 its job number
    CONTROL clear and a count    The counter holds the new event alone. A
-                                record's event is the end of its ring write,
-                                so a clear while the write is in flight leaves
-                                the record's fields alone
+                                record's event is the last cycle of its ring
+                                write, so a clear whose setup phase is no
+                                later leaves the record's fields alone
    SUBMIT and a full queue      QUEUE_FULL with PSLVERR, nothing is queued, and
                                 the queue is unchanged
    SUBMIT after ABORT           The submission waits until the scheduler has
@@ -624,5 +625,6 @@ order can occur and software must accept both.
    decision                     write and a slot decision in the same cycle
                                 is free
    Ring write and a held        A record that reaches the registers while its
-   context                      context is held is written
+   context                      context is held is written if its ring has
+                                room, and parked otherwise
    ============================ ================================================

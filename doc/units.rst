@@ -418,17 +418,23 @@ pending aborts are offered to the scheduler one at a time, lowest context
 first, with ``abort_valid`` held until ``abort_ready``. A submission to a
 context with an abort pending is held back until the abort is taken.
 ``ring_room`` is registered and is high when the context's ring would
-still have a free entry after the record being written, if any, and no
-ring error is latched. It does not count a record that is still on its way
+still have a free entry after the record being written and the parked
+record, if any, and no ring error is latched. It does not count a record
+that is still on its way
 from the peak unit, so the scheduler must count a job that it has ended as
 holding an entry until ``done_valid`` names its context. ``held`` is the latched ring error. ``slot_valid``
 pulses count SLOT_COUNT.
 
-A record on the record interface starts a ring write as soon as no other
-write is in flight. The writer never refuses a record for a full ring,
-because the scheduler ends a job only on ``ring_room``, and a RING_TAIL or
-RING_SIZE write after that end must not stall the record port that every
-context shares. The registers raise ``ready`` only
+A record on the record interface starts a ring write when no other write
+is in flight and its ring is not full. A record whose ring is full, because
+software took the room back after the job ended, is copied into its
+context's park register and ``ready`` is raised at once, so the record
+port that every context shares never stalls on one ring. A parked record
+is written ahead of the port once its ring has room, lowest context first,
+and ``ring_room`` counts it as holding an entry. No write starts and no
+record is parked in the cycle in which a ring register write completes, so
+the decision sees the new tail, size and base. Otherwise the registers
+raise ``ready`` only
 when the entry has been written or its write has failed, so the peak unit
 holds the record until then and the scheduler frees the queue entry after
 the ring write. The ring writer of the receiver build stages one word a
@@ -439,8 +445,9 @@ computes the entry address, then drives the address and the first data
 beat together and advances each channel on its own handshake, and waits
 for the write response. It issues no write for 4,096 cycles after reset
 and drops any response meanwhile. The counters add a record's 32-bit sums
-over two cycles while its ring write is in flight, low halves first. When
-the write ends they hold the sums, or the record's fields alone if a
-counter clear of the context came while the write was in flight, and they
-commit them in the next cycle together with RECORD_COUNT. A clear in that
-cycle also leaves the record's fields alone.
+over two cycles while its ring write is in flight, low halves first. The
+four record counters commit a record two cycles after its write ends,
+which is the delay of a CONTROL write's clear, and a clear in any cycle up
+to the commit leaves the record's fields alone. The next ring write starts no
+earlier than the cycle after that end, so its sums start from the
+committed counters.
