@@ -525,13 +525,13 @@ are zero.
 Each reset may be asserted alone at any time. The core reset returns every
 register, queue and unit of the core domain to its reset state and drops
 any job in progress without a record, including a parked record and one
-whose ring write has started. From the first core clock edge of the reset until it ends,
-PREADY, RREADY and BREADY stay low and no AXI request is issued. An APB
-access in progress when the reset begins is dropped without PREADY and
-must be started again. The first APB access after the reset may begin in
-the cycle after the reset ends and is served normally. The rings are empty
-after the reset, because RING_HEAD and RING_TAIL are 0, while the receiver
-build's ring entries keep their old contents.
+whose ring write has started. From the first core clock edge of the reset
+until it ends, PREADY, RREADY and BREADY stay low and no AXI request is
+issued. An APB access in progress when the reset begins is dropped without
+PREADY and must be started again. The first APB access after the reset may
+begin in the cycle after the reset ends and is served normally. The rings
+are empty after the reset, because RING_HEAD and RING_TAIL are 0, while the
+receiver build's ring entries keep their old contents.
 
 For 4,096 core cycles after the core reset ends, the offload build issues
 no read and no ring write, and it accepts and discards every read beat and
@@ -586,8 +586,8 @@ order can occur and software must accept both.
                                 the write completes. A record that a smaller
                                 size leaves with no free entry is parked
    Two contexts' records        Written one at a time, in the order in which
-                                the datapath ends the jobs. The order between
-                                contexts is free
+                                the datapath ends the jobs, a parked record
+                                excepted. The order between contexts is free
    IRQ_STATUS clear and set     The bit stays set
    RING_ERROR clear and a       The new failure is latched as the first, with
    failed write                 its job number
