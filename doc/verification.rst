@@ -270,6 +270,24 @@ software reads it from its result ring.
      - top_ax_ring_error, top_ax_regs_ring_error
    * - Core reset during a ring write, no ring write in the drain window
      - top_ax_reset_ring_write
+   * - Discarded bin with later bins issued and run again under the same tag, noise pass retried, job ends OK
+     - top_ax_retry_reissue
+   * - Job number wrapping past an aborted job's tag after 257 one-bin jobs
+     - top_ax_retry_tag_reuse
+   * - Discard and priority arrival in the same cycle
+     - top_ax_retry_priority_race
+   * - Priority arrivals at every offset of another context's running bin
+     - top_ax_priority_offsets
+   * - 4:2:1:1 shares with a full ring, a held context and write latency up to 600 cycles
+     - top_ax_share_hold
+   * - RING_TAIL past the head or behind the tail, and RING_SIZE shrunk, between a job end and its ring write
+     - top_ax_ring_tail_rewrite, top_rx_ring_tail_rewrite
+   * - Timeout behind a full ring, against an abort and while held
+     - top_ax_timeout_cases
+   * - Abort, timeout and read error before the noise pass commits, records word for word
+     - top_ax_noise_pass_end, top_rx_noise_pass_end
+   * - Counter clear at every offset of a ring write, both builds
+     - top_ax_counter_clear, top_rx_counter_clear
 
 Full-length jobs and the sweeps over seeds run outside CI in ``make
 acceptance``.

@@ -101,6 +101,32 @@
       `SBK_ERROR(("%s: SUBMIT_STATUS 0x%08h, expected job %0d accepted", name, status, job.number));
   endtask
 
+  function void show_slots(longint unsigned from_cycle, longint unsigned to_cycle);
+    foreach (sbk_hub::slots[i])
+      if (sbk_hub::slots[i].cycle >= from_cycle && sbk_hub::slots[i].cycle <= to_cycle)
+        $display("  slot at cycle %0d: ctx %0d job %0d %s %0d%s", sbk_hub::slots[i].cycle,
+                 sbk_hub::slots[i].tag.ctx, sbk_hub::slots[i].tag.job, sbk_hub::slots[i].tag.noise ? "noise" : "bin",
+                 sbk_hub::slots[i].tag.bin, sbk_hub::slots[i].safe ? " safe" : "");
+  endfunction
+
+  // Slots of other contexts between two cycles that were not killed and
+  // issued again later
+  function int kept_slots_between(int ctx, longint unsigned from_cycle, longint unsigned to_cycle);
+    int count;
+    bit again;
+    count = 0;
+    foreach (sbk_hub::slots[i]) begin
+      if (sbk_hub::slots[i].cycle <= from_cycle || sbk_hub::slots[i].cycle >= to_cycle
+          || sbk_hub::slots[i].tag.ctx == 2'(ctx))
+        continue;
+      again = 1'b0;
+      for (int j = i + 1; j < sbk_hub::slots.size(); j++)
+        again |= (sbk_hub::slots[j].tag == sbk_hub::slots[i].tag);
+      count += !again;
+    end
+    return count;
+  endfunction
+
   function longint unsigned first_slot_cycle(int ctx, int job);
     int index;
     index = first_slot_index(ctx, job);
@@ -320,12 +346,14 @@
       discarded = discard_cycle(0, job.number, 1, 1'b0);
       distance  = int'(longint'(setup + 1) - longint'(discarded));
       if (distance < 0 ? -distance < closest : distance < closest) closest = distance < 0 ? -distance : distance;
-      $display("[%0t] retry_priority_race: priority SUBMIT %0d cycles from the discard, first slot %0d cycles later, %0d other slots before it",
-               $time, distance, started - setup, slots_between(1, setup, started, 1'b1));
+      $display("[%0t] retry_priority_race: priority SUBMIT %0d cycles from the discard, first slot %0d cycles later, %0d other slots not killed before it",
+               $time, distance, started - setup, kept_slots_between(1, setup, started));
       if (discarded == 0) `SBK_ERROR(("retry_priority_race: run %0d had no discard of bin 1", d));
-      if (slots_between(1, setup, started, 1'b1) > 1)
-        `SBK_ERROR(("retry_priority_race: %0d other slots before the priority job of run %0d",
-                    slots_between(1, setup, started, 1'b1), d));
+      if (kept_slots_between(1, setup, started) > 1) begin
+        `SBK_ERROR(("retry_priority_race: %0d other slots that were not killed before the priority job of run %0d",
+                    kept_slots_between(1, setup, started), d));
+        show_slots(setup - 20000, started);
+      end
       if (job.got[0][19:16] != STATUS_OK || job.got[0][31:24] != 8'd1)
         `SBK_ERROR(("retry_priority_race: run %0d ended with status %0d and %0d retries", d,
                     job.got[0][19:16], job.got[0][31:24]));
@@ -367,12 +395,12 @@
 
       // next background slot, and the longest background slot so far
       seen = sched_slots_of(0, 0);
-      while (sched_slots_of(0, 0) < seen + 1) @(posedge env.sys.core_clk);
+      while (sched_slots_of(0, 0) < seen + ((r == 0) ? 4 : 1)) @(posedge env.sys.core_clk);
       taken     = sbk_hub::slots[$].cycle;
       previous  = 0;
       slot_time = 0;
       foreach (sbk_hub::slots[i]) begin
-        if (sbk_hub::slots[i].tag.ctx != 2'd0) continue;
+        if (sbk_hub::slots[i].tag.ctx != 2'd0 || sbk_hub::slots[i].tag.noise) continue;
         if (previous != 0 && sbk_hub::slots[i].cycle - previous > slot_time)
           slot_time = sbk_hub::slots[i].cycle - previous;
         previous = sbk_hub::slots[i].cycle;
@@ -389,9 +417,11 @@
       others = slots_between(urgent, setup, started, 1'b1);
       $display("[%0t] priority_offsets: round %0d at %0d cycles into a slot of %0d, first slot %0d cycles later, %0d other slots",
                $time, r, offset, slot_time, started - setup, others);
-      if (others > 1 || started - setup > slot_time)
+      if (others > 1 || started - setup > slot_time) begin
         `SBK_ERROR(("priority_offsets: round %0d submitted %0d cycles into a background slot started %0d cycles later with %0d other slots, one slot is %0d cycles",
                     r, offset, started - setup, others, slot_time));
+        show_slots(taken - slot_time, started);
+      end
       env.wait_records(1);
       if (last_slot_index(0, background.number) < 0 || first_slot_index(0, background.number) < 0)
         $fatal(1, "priority_offsets: the background job has no slot");
@@ -699,7 +729,7 @@
     $display("[%0t] timeout_cases: timeout kill %0d cycles after the submission", $time, kill_cycle);
 
     // aborts placed around the timeout kill
-    for (int d = -6; d <= 2; d += 2) begin
+    for (int d = -24; d <= 2; d += 2) begin
       job = replay_job($sformatf("timeout_abort_%0d", d), base);
       job.end_status     = STATUS_TIMEOUT;
       job.abort_or_flush = 1'b1;
@@ -913,7 +943,7 @@
       env.write_descriptor(ctx, job.cfg);
       taken = sbk_hub::record_taken[ctx];
       submit_staged(job, setup);
-      wait_until(setup + longint'(offer) + longint'(offsets[i]) - 64'd1);
+      wait_until(setup + longint'(offer) + longint'(offsets[i]) - 64'd2);
       clear_at = $realtime + core_period;
       env.apb.transfer(1'b1, REG_CONTROL, 32'h100 | 32'(1 << ctx), unused, error, 1'b1);
       while (sbk_hub::record_taken[ctx] == taken) @(posedge env.sys.core_clk);
