@@ -451,6 +451,7 @@
     longint unsigned out_from[2];
     longint unsigned out_to[2];
     longint unsigned began;
+    longint unsigned held_from;
     bit [31:0]       value;
     bit [15:0]       head;
     int              windows;
@@ -491,6 +492,7 @@
     out_from[1] = sbk_hub::core_cycle;
     env.axi.arm_write_error(env.rings.base[0], env.rings.base[0] + 40'(RING_RECORD_BYTES * 2 - 1));
     wait_ring_error(0, 4_000_000, value);
+    held_from = sbk_hub::core_cycle;
     lose_record(0);
     submit_counted(short_job("share_hold_c0_lost", 0, refill_bins, refill_k, refill_pilot));
     seen_slots_wait(64);
@@ -545,8 +547,8 @@
     $display("[%0t] share_hold: %0d slots, %0d windows of 64 with every context ready, not ready %0d-%0d and %0d-%0d",
              $time, sbk_hub::slots.size(), windows, out_from[0], out_to[0], out_from[1], out_to[1]);
     if (windows < 64) `SBK_ERROR(("share_hold: only %0d windows with every context ready", windows));
-    if (slots_between(0, out_from[1] + 20000, out_to[1], 1'b0) > 1)
-      `SBK_ERROR(("share_hold: held ctx 0 got %0d slots", slots_between(0, out_from[1] + 20000, out_to[1], 1'b0)));
+    if (slots_between(0, held_from, out_to[1], 1'b0) > 1)
+      `SBK_ERROR(("share_hold: held ctx 0 got %0d slots", slots_between(0, held_from, out_to[1], 1'b0)));
     checks++;
   endtask
 
@@ -562,14 +564,16 @@
 
   // One record is left unread in a ring of two entries. When the next job's
   // last bin commits, software writes RING_TAIL past the head, RING_TAIL
-  // behind the tail, or RING_SIZE down to one entry. Each leaves the ring
-  // full, so the record waits, the unread entry keeps its record, and the
-  // record is written once the registers are restored. The other contexts
-  // keep running.
+  // back by one, or RING_SIZE down to one entry. The ended job's record is
+  // still written at RING_HEAD under the size in force, the unread entry
+  // keeps its record (the tail parity is chosen so that it lies elsewhere),
+  // and a job submitted after the write gets no slot until the registers are
+  // restored. The other contexts keep running.
   task automatic test_ring_tail_rewrite();
     sbk_job          jobs[$];
     sbk_job          prefill;
     sbk_job          job;
+    sbk_job          late;
     int              ctx;
     int              writes;
     bit [15:0]       head;
@@ -598,6 +602,14 @@
     start_reader();
 
     for (int step = 0; step < 3; step++) begin
+      // a smaller ring must put the next record on an entry that stays valid
+      if (step == 2 && env.rings.tail[ctx][0] == 1'b0) begin
+        job = short_job("tail_parity", ctx, 1, 1, 1'b1);
+        env.submit_job(job);
+        jobs.push_back(job);
+        while (job.record_cycle == 0) sched_cycles(500);
+      end
+
       // one unread record in the ring
       env.rings.reading[ctx] = 1'b0;
       prefill = short_job($sformatf("tail_prefill_%0d", step), ctx, 1, 1, 1'b1);
@@ -621,32 +633,39 @@
         default: env.apb.transfer(1'b1, ctx_reg(ctx, CTX_RING_SIZE), 32'd0, unused, error, 1'b1);
       endcase
       if (error) `SBK_ERROR(("ring_tail_rewrite: step %0d write completed with PSLVERR", step));
-      sched_cycles(4000);
+      late = short_job($sformatf("tail_late_%0d", step), ctx, 1, 1, 1'b1);
+      env.submit_job(late);
+      jobs.push_back(late);
+      sched_cycles(6000);
       lead = longint'((sbk_hub::record_offered[ctx] - written) / core_period);
-      $display("[%0t] ring_tail_rewrite: step %0d, register write %0d cycles before the record was offered",
-               $time, step, lead);
-
-      // the ring is full, so nothing is written and the unread entry stays
       env.rings.read_head(ctx, head);
-      if (head != true_tail + 16'd1)
-        `SBK_ERROR(("ring_tail_rewrite: step %0d, RING_HEAD moved to %0d with the ring full", step, head));
-      if (offload && ring_writes(ctx) != writes)
-        `SBK_ERROR(("ring_tail_rewrite: step %0d, a ring write of ctx %0d started with the ring full", step, ctx));
+      $display("[%0t] ring_tail_rewrite: step %0d, register write %0d cycles before the record was offered, RING_HEAD %0d",
+               $time, step, lead, head);
+
+      // the ended job's record is written at the head, or waits, and the
+      // unread entry stays
+      if (head != true_tail + 16'd1 && head != true_tail + 16'd2)
+        `SBK_ERROR(("ring_tail_rewrite: step %0d, RING_HEAD moved from %0d to %0d", step, true_tail + 16'd1, head));
+      if (offload && ring_writes(ctx) != writes + int'(head - true_tail - 16'd1))
+        `SBK_ERROR(("ring_tail_rewrite: step %0d, %0d ring writes for a RING_HEAD advance of %0d", step,
+                    ring_writes(ctx) - writes, head - true_tail - 16'd1));
       env.rings.read_entry(ctx, true_tail, again);
       foreach (again[w])
         if (again[w] !== entry[w]) begin
           `SBK_ERROR(("ring_tail_rewrite: step %0d, unread entry word %0d changed", step, w));
           break;
         end
+      if (first_slot_index(ctx, late.number) >= 0)
+        `SBK_ERROR(("ring_tail_rewrite: step %0d, a job submitted after the write got a slot with the ring full", step));
 
-      // restored registers let the record through
+      // restored registers let the records through
       env.apb.write_ok(ctx_reg(ctx, CTX_RING_SIZE), 32'd1);
       env.apb.write_ok(ctx_reg(ctx, CTX_RING_TAIL), 32'(true_tail));
       env.apb.read_ok(ctx_reg(ctx, CTX_RING_TAIL), value);
       if (value[15:0] != true_tail)
         `SBK_ERROR(("ring_tail_rewrite: RING_TAIL reads %0d after it was restored to %0d", value[15:0], true_tail));
       env.rings.reading[ctx] = 1'b1;
-      while (job.record_cycle == 0) sched_cycles(500);
+      while (late.record_cycle == 0) sched_cycles(500);
       checks++;
     end
 
@@ -909,14 +928,16 @@
     measure_period();
     ctx = $urandom_range(CTX - 1, 0);
     if (!offload) capture_slots(ctx, (ctx + 1) % CTX);
-    env.axi.min_latency       = 200;
-    env.axi.max_latency       = 200;
-    env.axi.arready_percent   = 100;
-    env.axi.rgap_percent      = 0;
-    env.axi.awready_percent   = 100;
-    env.axi.wready_percent    = 100;
-    env.axi.max_write_latency = 1;
-    env.axi.bvalid_percent    = 100;
+    if (offload) begin
+      env.axi.min_latency       = 200;
+      env.axi.max_latency       = 200;
+      env.axi.arready_percent   = 100;
+      env.axi.rgap_percent      = 0;
+      env.axi.awready_percent   = 100;
+      env.axi.wready_percent    = 100;
+      env.axi.max_write_latency = 1;
+      env.axi.bvalid_percent    = 100;
+    end
     addresses = '{CTX_RECORD_COUNT, CTX_SLOT_COUNT, CTX_BIN_COUNT, CTX_HYPOTHESES, CTX_ACCESSES};
 
     // two calibration jobs, the second one timed
