@@ -286,7 +286,7 @@ module sbk_sched_checker
   for (genvar c = 0; c < CTX; c++) begin : g_credits
     assert_credits_bounded :
     assert property (
-      @(posedge clk) disable iff (!rst_n) credits[c] <= (WEIGHT_W + 1)'(2 * ((1 << WEIGHT_W) - 1))
+      @(posedge clk) disable iff (!rst_n) credits[c] <= (WEIGHT_W + 1)'((1 << WEIGHT_W) - 1)
     )
     else $error("sbk_sched: context %0d holds %0d credits", c, credits[c]);
   end

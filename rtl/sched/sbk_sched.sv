@@ -615,33 +615,30 @@ module sbk_sched
   // Credits
   // ===========================================================================
 
-  localparam logic [CREDIT_W-1:0] CREDIT_MAX = CREDIT_W'(2 * ((1 << WEIGHT_W) - 1));
-
-  logic [CTX-1:0][  CREDIT_W:0] credit_sum;
-  logic [CTX-1:0][  CREDIT_W:0] credit_cap;
+  logic [CTX-1:0]               has_work;
   logic [CTX-1:0][CREDIT_W-1:0] turn_spent;
   logic [CTX-1:0][CREDIT_W-1:0] kept_spent;
-  logic [CTX-1:0]               has_work;
 
-  // A new turn adds the weight to the credits kept from a skipped turn, up
-  // to twice the weight. Both outcomes of a slot are formed a cycle ahead,
-  // which holds because two slot decisions are never in adjacent cycles.
+  // A new turn grants exactly the weight, and credits left from a turn
+  // lapse when the turn moves on. Carrying them would let a context that was
+  // skipped take a double turn later. Both outcomes of a slot are formed a
+  // cycle ahead, which holds because two slot decisions are never in
+  // adjacent cycles.
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
-      has_work[c]   = !job_idle[c] || beginning[c] || queue_waiting[c] != '0;
-      credit_sum[c] = {1'b0, credits[c]} + (CREDIT_W + 1)'(weight[c]);
-      credit_cap[c] = (CREDIT_W + 1)'({weight[c], 1'b0});
+      has_work[c] = !job_idle[c] || beginning[c] || queue_waiting[c] != '0;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTX; c++) begin
-      turn_spent[c] <= (credit_sum[c] > credit_cap[c] ? CREDIT_W'(credit_cap[c])
-                                                      : CREDIT_W'(credit_sum[c])) - CREDIT_W'(1);
+      turn_spent[c] <= CREDIT_W'(weight[c]) - CREDIT_W'(1);
       kept_spent[c] <= credits[c] - CREDIT_W'(1);
     end
   end
 
+  // A bin killed for a priority job gives its credit back. The turn stays
+  // with its context, because priority slots do not move it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits       <= '0;
@@ -655,9 +652,11 @@ module sbk_sched
       for (int c = 0; c < CTX; c++) begin
         if (!has_work[c]) begin
           credits[c] <= '0;
-        end else if (load && pick == CTX_W'(c) && !priority_valid) begin
+        end else if (load && !priority_valid && pick == CTX_W'(c)) begin
           credits[c] <= keep_turn ? kept_spent[c] : turn_spent[c];
-        end else if (job_preempt[c] && credits[c] != CREDIT_MAX) begin
+        end else if (load && !priority_valid && turn == CTX_W'(c)) begin
+          credits[c] <= '0;
+        end else if (job_preempt[c] && credits[c] < CREDIT_W'(weight[c])) begin
           credits[c] <= credits[c] + CREDIT_W'(1);
         end
       end
