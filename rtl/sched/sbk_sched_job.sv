@@ -124,6 +124,8 @@ module sbk_sched_job
   logic                     beyond;
   logic       [  BIN_W-1:0] retry_kill_bin;
   logic                     stop;
+  logic                     commit_now;
+  logic                     stop_commit;
 
   assign running = state == JOB_RUN;
 
@@ -170,6 +172,14 @@ module sbk_sched_job
     retry_kill_bin = noise_committed ? commit_bin + BIN_W'(1) : '0;
 
     stop = running && !all_committed && (abort || expired || error_noise);
+
+    // Until its kill reaches the peak unit a stopped job can still commit
+    // bins, and the record counts them.
+    commit_now = outcome_hit && outcome_commit;
+    stop_commit = state == JOB_STOP && !all_committed && outcome_valid && outcome_commit &&
+                  outcome_tag.job == job && end_status != STATUS_AXI_ERROR &&
+                  (noise_committed ? (!outcome_tag.noise && outcome_tag.bin == commit_bin)
+                                   : outcome_tag.noise);
   end
 
   // Kills wanted this cycle. A command of the context taken while its kills
@@ -455,21 +465,39 @@ module sbk_sched_job
             end
           end
 
-          // abort, timeout or a read error in the noise pass
+          // Abort, timeout or a read error in the noise pass. A commit in
+          // the same cycle counts, and one of the last bin ends the job OK.
           if (stop) begin
             state <= JOB_STOP;
             if (error_noise) begin
               end_status   <= STATUS_AXI_ERROR;
               end_fail_bin <= '0;
+            end else if (commit_now && noise_committed && commit_bin == last_bin) begin
+              end_status   <= STATUS_OK;
+              end_fail_bin <= '0;
             end else begin
-              end_status   <= abort ? STATUS_ABORTED : STATUS_TIMEOUT;
-              end_fail_bin <= noise_committed ? commit_bin : '0;
+              end_status <= abort ? STATUS_ABORTED : STATUS_TIMEOUT;
+              if (!noise_committed) end_fail_bin <= '0;
+              else if (commit_now) end_fail_bin <= commit_bin + BIN_W'(1);
+              else end_fail_bin <= commit_bin;
             end
           end
         end
 
         JOB_STOP: begin
-          if (!kill_req && !staged_kill && !event_kill && !offer_pending) begin
+          if (stop_commit) begin
+            if (!noise_committed) begin
+              noise_committed <= 1'b1;
+            end else if (commit_bin == last_bin) begin
+              all_committed <= 1'b1;
+              end_status    <= STATUS_OK;
+              end_fail_bin  <= '0;
+            end else begin
+              commit_bin   <= commit_bin + BIN_W'(1);
+              end_fail_bin <= commit_bin + BIN_W'(1);
+            end
+          end
+          if (!kill_req && !staged_kill && !event_kill && !offer_pending && !stop_commit) begin
             draining <= 1'b0;
             state    <= JOB_END;
           end
