@@ -335,17 +335,27 @@ ring full until software has read down to the new size.
 Contexts share the datapath in slots, where a slot is the noise pass of a
 job or one Doppler bin. At every slot boundary a context with the high
 priority bit and a job ready is served first, contexts taken in turn among
-several. The other contexts share slots by deficit round robin: a context
-receives its weight in slot credits when its turn comes, spends one credit
-per slot and keeps the turn while it has credits and a job, and loses its
-credits when its queue empties. A held context, or one whose ring is
-full, is skipped and keeps its credits, and on its next turn the weight
-is added to the credits kept, up to twice the weight. A context with
-credits whose next slot is not ready yet, while its last bins commit or
-its next queued job begins, keeps the turn, and the slot waits for it. A
-priority job that becomes ready while the sequencer holds a speculative
-bin of another context kills that bin, which runs again later, and the
-context gets its credit back. SLOT_COUNT counts such a bin once when the
+several. The other contexts share slots by deficit round robin. A context
+receives exactly its weight in slot credits when its turn comes, spends
+one credit per slot and keeps the turn while it has credits and a job.
+Credits left when the turn moves on are dropped, and a context whose queue
+empties loses its credits. A held context, or one whose ring has no room
+for its next record, is skipped. A context with credits whose next slot is
+not ready yet keeps the turn, and the slot waits for it. This covers the
+time while its last bins commit, while its ended job waits to pass its
+record to the registers, and while its next queued job begins. With four
+backlogged contexts weighted 4:2:1:1 the slots repeat in the order 4, 2,
+1, 1, and every 64-slot window holds exactly 32, 16, 8 and 8 slots.
+
+While a priority job is ready, no bin of another context is offered to the
+sequencer. A bin of another context that the sequencer holds ahead of the
+running slot (a speculative bin) is killed as soon as a priority job is
+ready, and a bin offered before the priority job became ready is killed
+as soon as the sequencer takes it. The priority job is offered once the
+running slot has left the sequencer, so it starts within one slot. The
+killed bin runs again later, its
+context gets the credit back and keeps the turn, because priority slots
+do not move the turn. SLOT_COUNT counts such a bin once when the
 sequencer took it and again when it runs.
 
 Abort ends the running job of the context with ABORTED and writes one
@@ -353,9 +363,18 @@ FLUSHED record for every entry behind it, in queue order. A timeout ends
 the job with TIMEOUT when more than ``1024 TIMEOUT`` core cycles have
 passed since its first slot was issued. The timeout is counted on a
 1,024-cycle tick, so the job is stopped at most ``1024 (TIMEOUT + 1)``
-cycles after its first slot. The ended job's tag is broadcast
-to every unit, which drops its work at frame granularity, so the other
-contexts' records do not change.
+cycles after its first slot. Once the last bin of a job has committed,
+neither a timeout nor an abort applies to it, and the job ends OK even
+when its record then waits for ring room. An abort or a timeout is taken
+in the cycle in which it occurs, and the job's kill is broadcast at once,
+even when the record must wait for ring room. Bins that commit after that
+cycle but before the kill reaches the peak unit count as committed, and
+word 1 of the record names the first bin that did not commit. If this
+includes the last bin, the job ends OK. An abort and a timeout in the
+same cycle give ABORTED, and an abort after a timeout has been taken
+leaves TIMEOUT. The ended job's tag is broadcast to every unit, which
+drops its work at frame granularity, so the other contexts' records do
+not change.
 
 .. table:: Submission status
 

@@ -235,10 +235,28 @@ cycle, which is the one exception to the hold rule of section 1, and a
 header that the combiner takes in the cycle of its own kill opens no bin.
 
 The peak unit keeps the last kill of each context as a filter for results
-still on their way. A kill with bin 255 names no work and only replaces
-that filter. The scheduler sends one right after it kills a speculative
-bin for a priority job, because that bin has produced no result and will
-run again later under the same tag.
+still on their way, and drops every result of the context that the filter,
+or a kill pulse in the same or the previous cycle, names. The filter is
+cleared in three ways, so a slot that runs again under the same tag is
+never dropped:
+
+* A job start of the context clears it, so a job number that comes round
+  again is never filtered by a kill of an older job.
+* A discarded bin or noise pass arms a rerun mark. The first result of the
+  context that passes the filter and carries the discarded bin (or is a
+  noise result, for a noise pass) clears the filter and the mark. That
+  result follows every result of the work that the discard's kill named,
+  because the rerun is issued only after the kill.
+* A kill with bin 255 names no work and only replaces the filter. The
+  scheduler sends one right after it kills a speculative bin for a
+  priority job, because that bin has produced no result and will run
+  again under the same tag. No other kill of the context comes between
+  the two. A kill of the context that is wanted before the bin-255 kill
+  has gone out takes its place, and the bin-255 kill is not sent.
+
+A kill after a read error is not followed by a rerun of its bins, and its
+filter stays until one of the above clears it. A whole-job kill stays until
+the context's next job start.
 
 5. Combiner
 ===========
@@ -386,13 +404,27 @@ context that was offered before the kill and taken after it is killed
 again. After the last bin commits the engine ends the job.
 
 The turn of deficit round robin stays with a context whose next slot is
-late only because its last bins are committing or its next job is being
-read from the queue, so a job boundary does not move slots between
-contexts. A priority job that becomes ready while a speculative bin of
-another context waits in the sequencer kills that bin at once and gives
-back its credit. The bin runs again with the context's next slot. The job ends of
-all contexts and the flushed entries share the one end port of the peak
-unit, and a context has at most one record in flight.
+late only because its last bins are committing, its ended job waits for
+the end port or its next job is being read from the queue, so a job
+boundary does not move slots between contexts. A new turn sets the
+credits to the weight, whatever was left from an earlier turn. While a
+priority job is ready the slot choice offers only priority work, and a
+speculative bin of another context that the sequencer holds, or takes
+later, is killed at once and gives back its credit. Priority slots leave
+the turn where it was, and the bin runs again with the context's next
+slot.
+
+An error on a later bin that arrives while the rerun of a discarded bin
+has not yet committed is held until the rerun commits, because the
+rerun's first result clears the peak unit's filter and would otherwise
+lift the error's kill too. An abort or timeout stops the engine's issue
+and requests a whole-job kill in the cycle in which it is taken. The
+engine keeps counting commits until the kill has been granted and no
+later outcome can arrive, and then requests the job end with the first
+bin not committed as the failing bin, or OK if every bin committed.
+
+The job ends of all contexts and the flushed entries share the one end
+port of the peak unit, and a context has at most one record in flight.
 
 8. Registers
 ============
