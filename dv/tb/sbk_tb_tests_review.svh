@@ -436,9 +436,7 @@
   // Shares with a full ring and a held context
   // ===========================================================================
 
-  // Windows are checked where every context is backlogged and ready. Credits
-  // that context 0 kept while it was skipped are spent in its first turn
-  // back, so windows begin after that turn.
+  // Windows are checked where every context is backlogged and ready.
   task automatic test_share_hold();
     int              weights[CTX];
     int              expected_owners[$];
@@ -456,7 +454,6 @@
     bit [15:0]       head;
     int              windows;
     int              next_submission;
-    int              run_first;
 
     if (!offload) $fatal(1, "share_hold runs in the offload build");
     weights = '{4, 2, 1, 1};
@@ -517,15 +514,6 @@
       foreach (out_from[k])
         if (sbk_hub::slots[i].cycle >= out_from[k] && sbk_hub::slots[i].cycle <= out_to[k]) backlogged = 1'b0;
       ready.push_back(backlogged);
-    end
-
-    // context 0's first turn after each return is not ready either
-    foreach (out_to[k]) begin
-      run_first = -1;
-      foreach (sbk_hub::slots[i])
-        if (run_first < 0 && sbk_hub::slots[i].cycle > out_to[k] && sbk_hub::slots[i].tag.ctx == 2'd0) run_first = i;
-      for (int i = run_first; i >= 0 && i < sbk_hub::slots.size() && sbk_hub::slots[i].tag.ctx == 2'd0; i++)
-        ready[i] = 1'b0;
     end
 
     drr_sequence(weights, 64 * 8, expected_owners);
@@ -763,6 +751,8 @@
         `SBK_ERROR(("timeout_cases: a running job ended FLUSHED by an abort near its timeout"));
       $display("[%0t] timeout_cases: ABORT %0d cycles from the timeout kill, status %0d",
                $time, longint'(cycle + 1) - longint'(setup + kill_cycle), job.got[0][19:16]);
+      if (job.got[0][19:16] == STATUS_ABORTED && outcomes.exists(int'(STATUS_TIMEOUT)))
+        `SBK_ERROR(("timeout_cases: an abort %0d cycles from the timeout gave ABORTED after an earlier one gave TIMEOUT", d));
       if (!outcomes.exists(int'(job.got[0][19:16]))) outcomes[int'(job.got[0][19:16])] = 0;
       outcomes[int'(job.got[0][19:16])]++;
     end
