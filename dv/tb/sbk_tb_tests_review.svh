@@ -736,7 +736,7 @@
     $display("[%0t] timeout_cases: timeout kill %0d cycles after the submission", $time, kill_cycle);
 
     // aborts placed around the timeout kill
-    for (int d = -24; d <= 2; d += 2) begin
+    for (int d = -12; d <= 1; d++) begin
       job = replay_job($sformatf("timeout_abort_%0d", d), base);
       job.end_status     = STATUS_TIMEOUT;
       job.abort_or_flush = 1'b1;
