@@ -905,6 +905,7 @@
     longint          length;
     realtime         clear_at;
     realtime         taken;
+    realtime         response;
     longint          clear_cycle;
     longint          end_cycle;
     bit [31:0]       unused;
@@ -929,6 +930,13 @@
       env.axi.bvalid_percent    = 100;
     end
     addresses = '{CTX_RECORD_COUNT, CTX_SLOT_COUNT, CTX_BIN_COUNT, CTX_HYPOTHESES, CTX_ACCESSES};
+    if (offload)
+      fork
+        forever begin
+          @(posedge env.sys.core_clk);
+          if (env.axi.vif.bvalid === 1'b1 && env.axi.vif.bready === 1'b1) response = $realtime;
+        end
+      join_none
 
     // two calibration jobs, the second one timed
     for (int n = 0; n < 2; n++) begin
@@ -979,8 +987,9 @@
           `SBK_ERROR(("counter_clear: clear in cycle %0d of a ring write ending in cycle %0d, counter 0x%03h reads %0d, expected %0d",
                       clear_cycle, end_cycle, addresses[a], value, expected[a]));
       end
-      $display("[%0t] counter_clear: clear in cycle %0d of the ring write, write ended in cycle %0d, %s",
-               $time, clear_cycle, end_cycle, counted ? "event counted after the clear" : "cleared after the event");
+      $display("[%0t] counter_clear: clear in cycle %0d of the ring write, write ended in cycle %0d (response in cycle %0d), %s",
+               $time, clear_cycle, end_cycle, offload ? longint'((response - sbk_hub::record_offered[ctx]) / core_period) : -1,
+               counted ? "event counted after the clear" : "cleared after the event");
       checks++;
     end
   endtask
