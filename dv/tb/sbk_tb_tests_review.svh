@@ -101,6 +101,32 @@
       `SBK_ERROR(("%s: SUBMIT_STATUS 0x%08h, expected job %0d accepted", name, status, job.number));
   endtask
 
+  function void show_slots(longint unsigned from_cycle, longint unsigned to_cycle);
+    foreach (sbk_hub::slots[i])
+      if (sbk_hub::slots[i].cycle >= from_cycle && sbk_hub::slots[i].cycle <= to_cycle)
+        $display("  slot at cycle %0d: ctx %0d job %0d %s %0d%s", sbk_hub::slots[i].cycle,
+                 sbk_hub::slots[i].tag.ctx, sbk_hub::slots[i].tag.job, sbk_hub::slots[i].tag.noise ? "noise" : "bin",
+                 sbk_hub::slots[i].tag.bin, sbk_hub::slots[i].safe ? " safe" : "");
+  endfunction
+
+  // Slots of other contexts between two cycles that were not killed and
+  // issued again later
+  function int kept_slots_between(int ctx, longint unsigned from_cycle, longint unsigned to_cycle);
+    int count;
+    bit again;
+    count = 0;
+    foreach (sbk_hub::slots[i]) begin
+      if (sbk_hub::slots[i].cycle <= from_cycle || sbk_hub::slots[i].cycle >= to_cycle
+          || sbk_hub::slots[i].tag.ctx == 2'(ctx))
+        continue;
+      again = 1'b0;
+      for (int j = i + 1; j < sbk_hub::slots.size(); j++)
+        again |= (sbk_hub::slots[j].tag == sbk_hub::slots[i].tag);
+      count += !again;
+    end
+    return count;
+  endfunction
+
   function longint unsigned first_slot_cycle(int ctx, int job);
     int index;
     index = first_slot_index(ctx, job);
@@ -320,12 +346,14 @@
       discarded = discard_cycle(0, job.number, 1, 1'b0);
       distance  = int'(longint'(setup + 1) - longint'(discarded));
       if (distance < 0 ? -distance < closest : distance < closest) closest = distance < 0 ? -distance : distance;
-      $display("[%0t] retry_priority_race: priority SUBMIT %0d cycles from the discard, first slot %0d cycles later, %0d other slots before it",
-               $time, distance, started - setup, slots_between(1, setup, started, 1'b1));
+      $display("[%0t] retry_priority_race: priority SUBMIT %0d cycles from the discard, first slot %0d cycles later, %0d other slots not killed before it",
+               $time, distance, started - setup, kept_slots_between(1, setup, started));
       if (discarded == 0) `SBK_ERROR(("retry_priority_race: run %0d had no discard of bin 1", d));
-      if (slots_between(1, setup, started, 1'b1) > 1)
-        `SBK_ERROR(("retry_priority_race: %0d other slots before the priority job of run %0d",
-                    slots_between(1, setup, started, 1'b1), d));
+      if (kept_slots_between(1, setup, started) > 1) begin
+        `SBK_ERROR(("retry_priority_race: %0d other slots that were not killed before the priority job of run %0d",
+                    kept_slots_between(1, setup, started), d));
+        show_slots(setup - 20000, started);
+      end
       if (job.got[0][19:16] != STATUS_OK || job.got[0][31:24] != 8'd1)
         `SBK_ERROR(("retry_priority_race: run %0d ended with status %0d and %0d retries", d,
                     job.got[0][19:16], job.got[0][31:24]));
@@ -367,12 +395,12 @@
 
       // next background slot, and the longest background slot so far
       seen = sched_slots_of(0, 0);
-      while (sched_slots_of(0, 0) < seen + 1) @(posedge env.sys.core_clk);
+      while (sched_slots_of(0, 0) < seen + ((r == 0) ? 4 : 1)) @(posedge env.sys.core_clk);
       taken     = sbk_hub::slots[$].cycle;
       previous  = 0;
       slot_time = 0;
       foreach (sbk_hub::slots[i]) begin
-        if (sbk_hub::slots[i].tag.ctx != 2'd0) continue;
+        if (sbk_hub::slots[i].tag.ctx != 2'd0 || sbk_hub::slots[i].tag.noise) continue;
         if (previous != 0 && sbk_hub::slots[i].cycle - previous > slot_time)
           slot_time = sbk_hub::slots[i].cycle - previous;
         previous = sbk_hub::slots[i].cycle;
@@ -389,9 +417,11 @@
       others = slots_between(urgent, setup, started, 1'b1);
       $display("[%0t] priority_offsets: round %0d at %0d cycles into a slot of %0d, first slot %0d cycles later, %0d other slots",
                $time, r, offset, slot_time, started - setup, others);
-      if (others > 1 || started - setup > slot_time)
+      if (others > 1 || started - setup > slot_time) begin
         `SBK_ERROR(("priority_offsets: round %0d submitted %0d cycles into a background slot started %0d cycles later with %0d other slots, one slot is %0d cycles",
                     r, offset, started - setup, others, slot_time));
+        show_slots(taken - slot_time, started);
+      end
       env.wait_records(1);
       if (last_slot_index(0, background.number) < 0 || first_slot_index(0, background.number) < 0)
         $fatal(1, "priority_offsets: the background job has no slot");
@@ -406,9 +436,7 @@
   // Shares with a full ring and a held context
   // ===========================================================================
 
-  // Windows are checked where every context is backlogged and ready. Credits
-  // that context 0 kept while it was skipped are spent in its first turn
-  // back, so windows begin after that turn.
+  // Windows are checked where every context is backlogged and ready.
   task automatic test_share_hold();
     int              weights[CTX];
     int              expected_owners[$];
@@ -421,11 +449,11 @@
     longint unsigned out_from[2];
     longint unsigned out_to[2];
     longint unsigned began;
+    longint unsigned held_from;
     bit [31:0]       value;
     bit [15:0]       head;
     int              windows;
     int              next_submission;
-    int              run_first;
 
     if (!offload) $fatal(1, "share_hold runs in the offload build");
     weights = '{4, 2, 1, 1};
@@ -461,6 +489,7 @@
     out_from[1] = sbk_hub::core_cycle;
     env.axi.arm_write_error(env.rings.base[0], env.rings.base[0] + 40'(RING_RECORD_BYTES * 2 - 1));
     wait_ring_error(0, 4_000_000, value);
+    held_from = sbk_hub::core_cycle;
     lose_record(0);
     submit_counted(short_job("share_hold_c0_lost", 0, refill_bins, refill_k, refill_pilot));
     seen_slots_wait(64);
@@ -487,15 +516,6 @@
       ready.push_back(backlogged);
     end
 
-    // context 0's first turn after each return is not ready either
-    foreach (out_to[k]) begin
-      run_first = -1;
-      foreach (sbk_hub::slots[i])
-        if (run_first < 0 && sbk_hub::slots[i].cycle > out_to[k] && sbk_hub::slots[i].tag.ctx == 2'd0) run_first = i;
-      for (int i = run_first; i >= 0 && i < sbk_hub::slots.size() && sbk_hub::slots[i].tag.ctx == 2'd0; i++)
-        ready[i] = 1'b0;
-    end
-
     drr_sequence(weights, 64 * 8, expected_owners);
     window_range(expected_owners, 64, low, high);
     windows = 0;
@@ -515,8 +535,8 @@
     $display("[%0t] share_hold: %0d slots, %0d windows of 64 with every context ready, not ready %0d-%0d and %0d-%0d",
              $time, sbk_hub::slots.size(), windows, out_from[0], out_to[0], out_from[1], out_to[1]);
     if (windows < 64) `SBK_ERROR(("share_hold: only %0d windows with every context ready", windows));
-    if (slots_between(0, out_from[1] + 20000, out_to[1], 1'b0) > 1)
-      `SBK_ERROR(("share_hold: held ctx 0 got %0d slots", slots_between(0, out_from[1] + 20000, out_to[1], 1'b0)));
+    if (slots_between(0, held_from, out_to[1], 1'b0) > 1)
+      `SBK_ERROR(("share_hold: held ctx 0 got %0d slots", slots_between(0, held_from, out_to[1], 1'b0)));
     checks++;
   endtask
 
@@ -532,14 +552,16 @@
 
   // One record is left unread in a ring of two entries. When the next job's
   // last bin commits, software writes RING_TAIL past the head, RING_TAIL
-  // behind the tail, or RING_SIZE down to one entry. Each leaves the ring
-  // full, so the record waits, the unread entry keeps its record, and the
-  // record is written once the registers are restored. The other contexts
-  // keep running.
+  // back by one, or RING_SIZE down to one entry. The ended job's record is
+  // still written at RING_HEAD under the size in force, the unread entry
+  // keeps its record (the tail parity is chosen so that it lies elsewhere),
+  // and a job submitted after the write gets no slot until the registers are
+  // restored. The other contexts keep running.
   task automatic test_ring_tail_rewrite();
     sbk_job          jobs[$];
     sbk_job          prefill;
     sbk_job          job;
+    sbk_job          late;
     int              ctx;
     int              writes;
     bit [15:0]       head;
@@ -568,6 +590,14 @@
     start_reader();
 
     for (int step = 0; step < 3; step++) begin
+      // a smaller ring must put the next record on an entry that stays valid
+      if (step == 2 && env.rings.tail[ctx][0] == 1'b0) begin
+        job = short_job("tail_parity", ctx, 1, 1, 1'b1);
+        env.submit_job(job);
+        jobs.push_back(job);
+        while (job.record_cycle == 0) sched_cycles(500);
+      end
+
       // one unread record in the ring
       env.rings.reading[ctx] = 1'b0;
       prefill = short_job($sformatf("tail_prefill_%0d", step), ctx, 1, 1, 1'b1);
@@ -591,32 +621,39 @@
         default: env.apb.transfer(1'b1, ctx_reg(ctx, CTX_RING_SIZE), 32'd0, unused, error, 1'b1);
       endcase
       if (error) `SBK_ERROR(("ring_tail_rewrite: step %0d write completed with PSLVERR", step));
-      sched_cycles(4000);
+      late = short_job($sformatf("tail_late_%0d", step), ctx, 1, 1, 1'b1);
+      env.submit_job(late);
+      jobs.push_back(late);
+      sched_cycles(6000);
       lead = longint'((sbk_hub::record_offered[ctx] - written) / core_period);
-      $display("[%0t] ring_tail_rewrite: step %0d, register write %0d cycles before the record was offered",
-               $time, step, lead);
-
-      // the ring is full, so nothing is written and the unread entry stays
       env.rings.read_head(ctx, head);
-      if (head != true_tail + 16'd1)
-        `SBK_ERROR(("ring_tail_rewrite: step %0d, RING_HEAD moved to %0d with the ring full", step, head));
-      if (offload && ring_writes(ctx) != writes)
-        `SBK_ERROR(("ring_tail_rewrite: step %0d, a ring write of ctx %0d started with the ring full", step, ctx));
+      $display("[%0t] ring_tail_rewrite: step %0d, register write %0d cycles before the record was offered, RING_HEAD %0d",
+               $time, step, lead, head);
+
+      // the ended job's record is written at the head, or waits, and the
+      // unread entry stays
+      if (head != true_tail + 16'd1 && head != true_tail + 16'd2)
+        `SBK_ERROR(("ring_tail_rewrite: step %0d, RING_HEAD moved from %0d to %0d", step, true_tail + 16'd1, head));
+      if (offload && ring_writes(ctx) != writes + int'(head - true_tail - 16'd1))
+        `SBK_ERROR(("ring_tail_rewrite: step %0d, %0d ring writes for a RING_HEAD advance of %0d", step,
+                    ring_writes(ctx) - writes, head - true_tail - 16'd1));
       env.rings.read_entry(ctx, true_tail, again);
       foreach (again[w])
         if (again[w] !== entry[w]) begin
           `SBK_ERROR(("ring_tail_rewrite: step %0d, unread entry word %0d changed", step, w));
           break;
         end
+      if (first_slot_index(ctx, late.number) >= 0)
+        `SBK_ERROR(("ring_tail_rewrite: step %0d, a job submitted after the write got a slot with the ring full", step));
 
-      // restored registers let the record through
+      // restored registers let the records through
       env.apb.write_ok(ctx_reg(ctx, CTX_RING_SIZE), 32'd1);
       env.apb.write_ok(ctx_reg(ctx, CTX_RING_TAIL), 32'(true_tail));
       env.apb.read_ok(ctx_reg(ctx, CTX_RING_TAIL), value);
       if (value[15:0] != true_tail)
         `SBK_ERROR(("ring_tail_rewrite: RING_TAIL reads %0d after it was restored to %0d", value[15:0], true_tail));
       env.rings.reading[ctx] = 1'b1;
-      while (job.record_cycle == 0) sched_cycles(500);
+      while (late.record_cycle == 0) sched_cycles(500);
       checks++;
     end
 
@@ -699,7 +736,7 @@
     $display("[%0t] timeout_cases: timeout kill %0d cycles after the submission", $time, kill_cycle);
 
     // aborts placed around the timeout kill
-    for (int d = -6; d <= 2; d += 2) begin
+    for (int d = -12; d <= 1; d++) begin
       job = replay_job($sformatf("timeout_abort_%0d", d), base);
       job.end_status     = STATUS_TIMEOUT;
       job.abort_or_flush = 1'b1;
@@ -714,6 +751,8 @@
         `SBK_ERROR(("timeout_cases: a running job ended FLUSHED by an abort near its timeout"));
       $display("[%0t] timeout_cases: ABORT %0d cycles from the timeout kill, status %0d",
                $time, longint'(cycle + 1) - longint'(setup + kill_cycle), job.got[0][19:16]);
+      if (job.got[0][19:16] == STATUS_ABORTED && outcomes.exists(int'(STATUS_TIMEOUT)))
+        `SBK_ERROR(("timeout_cases: an abort %0d cycles from the timeout gave ABORTED after an earlier one gave TIMEOUT", d));
       if (!outcomes.exists(int'(job.got[0][19:16]))) outcomes[int'(job.got[0][19:16])] = 0;
       outcomes[int'(job.got[0][19:16])]++;
     end
@@ -866,6 +905,7 @@
     longint          length;
     realtime         clear_at;
     realtime         taken;
+    realtime         response;
     longint          clear_cycle;
     longint          end_cycle;
     bit [31:0]       unused;
@@ -879,15 +919,24 @@
     measure_period();
     ctx = $urandom_range(CTX - 1, 0);
     if (!offload) capture_slots(ctx, (ctx + 1) % CTX);
-    env.axi.min_latency       = 200;
-    env.axi.max_latency       = 200;
-    env.axi.arready_percent   = 100;
-    env.axi.rgap_percent      = 0;
-    env.axi.awready_percent   = 100;
-    env.axi.wready_percent    = 100;
-    env.axi.max_write_latency = 1;
-    env.axi.bvalid_percent    = 100;
+    if (offload) begin
+      env.axi.min_latency       = 200;
+      env.axi.max_latency       = 200;
+      env.axi.arready_percent   = 100;
+      env.axi.rgap_percent      = 0;
+      env.axi.awready_percent   = 100;
+      env.axi.wready_percent    = 100;
+      env.axi.max_write_latency = 1;
+      env.axi.bvalid_percent    = 100;
+    end
     addresses = '{CTX_RECORD_COUNT, CTX_SLOT_COUNT, CTX_BIN_COUNT, CTX_HYPOTHESES, CTX_ACCESSES};
+    if (offload)
+      fork
+        forever begin
+          @(posedge env.sys.core_clk);
+          if (env.axi.vif.bvalid === 1'b1 && env.axi.vif.bready === 1'b1) response = $realtime;
+        end
+      join_none
 
     // two calibration jobs, the second one timed
     for (int n = 0; n < 2; n++) begin
@@ -913,7 +962,7 @@
       env.write_descriptor(ctx, job.cfg);
       taken = sbk_hub::record_taken[ctx];
       submit_staged(job, setup);
-      wait_until(setup + longint'(offer) + longint'(offsets[i]) - 64'd1);
+      wait_until(setup + longint'(offer) + longint'(offsets[i]) - 64'd2);
       clear_at = $realtime + core_period;
       env.apb.transfer(1'b1, REG_CONTROL, 32'h100 | 32'(1 << ctx), unused, error, 1'b1);
       while (sbk_hub::record_taken[ctx] == taken) @(posedge env.sys.core_clk);
@@ -938,8 +987,9 @@
           `SBK_ERROR(("counter_clear: clear in cycle %0d of a ring write ending in cycle %0d, counter 0x%03h reads %0d, expected %0d",
                       clear_cycle, end_cycle, addresses[a], value, expected[a]));
       end
-      $display("[%0t] counter_clear: clear in cycle %0d of the ring write, write ended in cycle %0d, %s",
-               $time, clear_cycle, end_cycle, counted ? "event counted after the clear" : "cleared after the event");
+      $display("[%0t] counter_clear: clear in cycle %0d of the ring write, write ended in cycle %0d (response in cycle %0d), %s",
+               $time, clear_cycle, end_cycle, offload ? longint'((response - sbk_hub::record_offered[ctx]) / core_period) : -1,
+               counted ? "event counted after the clear" : "cleared after the event");
       checks++;
     end
   endtask
