@@ -101,9 +101,6 @@ $(eval $(call top_test,noise_pass_end,rx,noise_pass_end,90,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,counter_clear,ax,counter_clear,91,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,counter_clear,rx,counter_clear,92,SBK_LAYOUT_SIZE))
 
-# A CONTROL clear in the cycle in which a ring write's counts commit leaves the counters at 0, not at the record's fields
-KNOWN_FAILING += top_ax_counter_clear top_rx_counter_clear
-
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))

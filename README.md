@@ -168,5 +168,4 @@ Simulation uses the project's own behavioural models of the macros in
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
 | Proof depth | The scheduler queue's order and depth are asserted in simulation but not proved. The job engine is proved to 24 cycles and the AXI reader's beat order to 28 |
 | Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system |
-| Counter clear at the end of a ring write | A CONTROL clear of a context in the cycle in which its ring write's counts commit (the cycle after the write response in the offload build) leaves RECORD_COUNT, BIN_COUNT, HYPOTHESES and ACCESSES at 0 instead of the record's fields (`top_ax_counter_clear`, `top_rx_counter_clear`) |
 | Tests run in two-state simulation | The per-landing tests start from a random two-state state. Four-state runs of six top-level tests passed, but are not part of CI |
