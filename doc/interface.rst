@@ -174,8 +174,12 @@ The global registers sit at the bottom of the map.
 ID, VERSION and BUILD identify the block and its build. Writing 1 to
 bit ``c`` of CONTROL clears the counters of context ``c`` (RECORD_COUNT,
 SLOT_COUNT, BIN_COUNT, HYPOTHESES and ACCESSES), and an event counted in
-the same cycle counts after the clear. Bit 8 of CONTROL gates every
-interrupt output at once.
+the same cycle counts after the clear. A record is counted in the cycle
+in which its ring write ends, and a CONTROL write whose setup phase is no
+later than that cycle comes first. A clear written while the record's
+write is in flight (in the offload build, until its write response)
+therefore leaves RECORD_COUNT at 1 and the other counters at the record's
+own fields. Bit 8 of CONTROL gates every interrupt output at once.
 
 A code set is written as 325 words. Words 0 to 319 hold primary chips
 ``32w`` to ``32w + 31`` in bits 0 to 31, words 320 to 323 hold secondary
@@ -306,14 +310,23 @@ in the offload build it reads as 0. The core reset does not clear the
 entries, so an entry holds a record only between RING_TAIL and RING_HEAD.
 
 Records are written one at a time, in the order in which the datapath ends
-the jobs, so every context's records reach its ring in queue order. The
-queue entry of a job is freed when its ring write ends. RING_HEAD advances
+the jobs except for a parked record (below), so every context's records
+reach its ring in queue order. The queue entry of a job is freed when its
+ring write ends, or when its record is parked. RING_HEAD advances
 when the entry is completely written (in the offload build, at its write
 response), so an entry read after RING_HEAD has moved past it holds the
 new record. The context's interrupt status bit is set at the same time. A context whose ring is full keeps its next record
 and gets no slot until software advances RING_TAIL, and the other contexts
 go on. The scheduler ends a job only when the context's ring has an entry
 for its record, counting a record being written as holding an entry.
+A record can still reach the registers with no entry free, when software
+moved RING_TAIL back or wrote a smaller RING_SIZE after its job ended. Such
+a record is parked. It leaves the datapath, so the other contexts go on
+and its queue entry is freed, and it is written once software has made
+room. RING_HEAD, the interrupt status bit and the counters change only
+when it is written. A context has at most one record parked, and the
+parked record counts as holding an entry, so no further job of the
+context ends before it is written.
 
 A write response with an error latches the job number in RING_ERROR, frees
 the queue entry, sets the interrupt status bit and holds the context,
@@ -335,17 +348,27 @@ ring full until software has read down to the new size.
 Contexts share the datapath in slots, where a slot is the noise pass of a
 job or one Doppler bin. At every slot boundary a context with the high
 priority bit and a job ready is served first, contexts taken in turn among
-several. The other contexts share slots by deficit round robin: a context
-receives its weight in slot credits when its turn comes, spends one credit
-per slot and keeps the turn while it has credits and a job, and loses its
-credits when its queue empties. A held context, or one whose ring is
-full, is skipped and keeps its credits, and on its next turn the weight
-is added to the credits kept, up to twice the weight. A context with
-credits whose next slot is not ready yet, while its last bins commit or
-its next queued job begins, keeps the turn, and the slot waits for it. A
-priority job that becomes ready while the sequencer holds a speculative
-bin of another context kills that bin, which runs again later, and the
-context gets its credit back. SLOT_COUNT counts such a bin once when the
+several. The other contexts share slots by deficit round robin. A context
+receives exactly its weight in slot credits when its turn comes, spends
+one credit per slot and keeps the turn while it has credits and a job.
+Credits left when the turn moves on are dropped, and a context whose queue
+empties loses its credits. A held context, or one whose ring has no room
+for its next record, is skipped. A context with credits whose next slot is
+not ready yet keeps the turn, and the slot waits for it. This covers the
+time while its last bins commit, while its ended job waits to pass its
+record to the registers, and while its next queued job begins. With four
+backlogged contexts weighted 4:2:1:1 the slots repeat in the order 4, 2,
+1, 1, and every 64-slot window holds exactly 32, 16, 8 and 8 slots.
+
+While a priority job is ready, no bin of another context is offered to the
+sequencer. A bin of another context that the sequencer holds ahead of the
+running slot (a speculative bin) is killed as soon as a priority job is
+ready, and a bin offered before the priority job became ready is killed
+as soon as the sequencer takes it. The priority job is offered once the
+running slot has left the sequencer, so it starts within one slot. The
+killed bin runs again later, its
+context gets the credit back and keeps the turn, because priority slots
+do not move the turn. SLOT_COUNT counts such a bin once when the
 sequencer took it and again when it runs.
 
 Abort ends the running job of the context with ABORTED and writes one
@@ -353,9 +376,18 @@ FLUSHED record for every entry behind it, in queue order. A timeout ends
 the job with TIMEOUT when more than ``1024 TIMEOUT`` core cycles have
 passed since its first slot was issued. The timeout is counted on a
 1,024-cycle tick, so the job is stopped at most ``1024 (TIMEOUT + 1)``
-cycles after its first slot. The ended job's tag is broadcast
-to every unit, which drops its work at frame granularity, so the other
-contexts' records do not change.
+cycles after its first slot. Once the last bin of a job has committed,
+neither a timeout nor an abort applies to it, and the job ends OK even
+when its record then waits for ring room. An abort or a timeout is taken
+in the cycle in which it occurs, and the job's kill is broadcast at once,
+even when the record must wait for ring room. Bins that commit after that
+cycle but before the kill reaches the peak unit count as committed, and
+word 1 of the record names the first bin that did not commit. If this
+includes the last bin, the job ends OK. An abort and a timeout in the
+same cycle give ABORTED, and an abort after a timeout has been taken
+leaves TIMEOUT. The ended job's tag is broadcast to every unit, which
+drops its work at frame granularity, so the other contexts' records do
+not change.
 
 .. table:: Submission status
 
@@ -512,14 +544,14 @@ result committed.
 
 Each reset may be asserted alone at any time. The core reset returns every
 register, queue and unit of the core domain to its reset state and drops
-any job in progress without a record, including a record whose ring write
-has started. From the first core clock edge of the reset until it ends,
-PREADY, RREADY and BREADY stay low and no AXI request is issued. An APB
-access in progress when the reset begins is dropped without PREADY and
-must be started again. The first APB access after the reset may begin in
-the cycle after the reset ends and is served normally. The rings are empty
-after the reset, because RING_HEAD and RING_TAIL are 0, while the receiver
-build's ring entries keep their old contents.
+any job in progress without a record, including a parked record and one
+whose ring write has started. From the first core clock edge of the reset
+until it ends, PREADY, RREADY and BREADY stay low and no AXI request is
+issued. An APB access in progress when the reset begins is dropped without
+PREADY and must be started again. The first APB access after the reset may
+begin in the cycle after the reset ends and is served normally. The rings
+are empty after the reset, because RING_HEAD and RING_TAIL are 0, while the
+receiver build's ring entries keep their old contents.
 
 For 4,096 core cycles after the core reset ends, the offload build issues
 no read and no ring write, and it accepts and discards every read beat and
@@ -563,17 +595,26 @@ order can occur and software must accept both.
                                 RING_HEAD never change
    RING_TAIL and ring write     Both take effect. A record is written only to
                                 an entry that the ring has free, so no unread
-                                record is overwritten. Room made by the tail
-                                write is seen from the next cycle
+                                record is overwritten. A record that finds no
+                                free entry because the tail moved back after
+                                its job ended is parked (section 2.5). Room
+                                made by the tail write is seen from the next
+                                cycle, and a record that arrives as the write
+                                completes sees the new tail
    RING_BASE or RING_SIZE       The write applies from the next record whose
-   and ring write               write starts
+   and ring write               write starts, including one that arrives as
+                                the write completes. A record that a smaller
+                                size leaves with no free entry is parked
    Two contexts' records        Written one at a time, in the order in which
-                                the datapath ends the jobs. The order between
-                                contexts is free
+                                the datapath ends the jobs, a parked record
+                                excepted. The order between contexts is free
    IRQ_STATUS clear and set     The bit stays set
    RING_ERROR clear and a       The new failure is latched as the first, with
    failed write                 its job number
-   CONTROL clear and a count    The counter holds the new event alone
+   CONTROL clear and a count    The counter holds the new event alone. A
+                                record's event is the last cycle of its ring
+                                write, so a clear whose setup phase is no
+                                later leaves the record's fields alone
    SUBMIT and a full queue      QUEUE_FULL with PSLVERR, nothing is queued, and
                                 the queue is unchanged
    SUBMIT after ABORT           The submission waits until the scheduler has
@@ -605,5 +646,5 @@ order can occur and software must accept both.
                                 is free
    Ring write and a held        A record that reaches the registers while its
    context                      context is held is written if its ring has
-                                room
+                                room, and parked otherwise
    ============================ ================================================
