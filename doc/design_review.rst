@@ -202,3 +202,88 @@ below with their fixes.
        read beat for 4,096 cycles. The system must keep read latency below
        that bound.
      - ``top_ax_reset_outstanding``
+
+4. Findings on the Scheduling, Ring and Full-Code-Space Specification
+=====================================================================
+
+The specification of the scheduler's job engines, the result rings and the
+full-code-space mode was reviewed by a reviewer who read only the
+requirements and the specification. The findings are listed below with the
+state of the RTL that each case exposed.
+
+.. list-table:: Findings on the scheduling, ring and full-code-space specification
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R3-1
+     - A bin overflows while the next bin runs, the next bin is killed and
+       later runs again under the same tag, and a peak-unit filter that
+       never expires drops its results, so the job hangs. The same holds
+       for a noise-pass retry, for a job number reused 256 jobs after an
+       abort, and for a discard kill between a priority kill and the kill
+       that clears the filter.
+     - High
+     - The RTL already cleared the filter at the first result of a re-run
+       and at a job start. A kill wanted before the clearing kill has gone
+       out now takes its place. The specification states the three ways
+       the filter is cleared.
+     - ``top_ax_retry_reissue``, ``top_ax_retry_tag_reuse``,
+       ``top_ax_retry_priority_race``
+   * - R3-2
+     - Credits kept by a context that is skipped behind a full ring add to
+       its next turn, so a 64-slot window holds 36, 14, 7 and 7 slots at
+       4:2:1:1.
+     - High
+     - A turn grants exactly the weight, and credits left when the turn
+       moves on are dropped.
+     - ``top_ax_share_hold``, ``top_ax_share``, ``top_ax_sched_shares``
+   * - R3-3
+     - Software moves RING_TAIL back or shrinks RING_SIZE between a job's
+       end and its ring write, the write is refused, and the record held
+       on the shared record port stops every other context.
+     - High
+     - A record without a free entry is parked per context and written as
+       soon as its ring has room. The shared port never waits.
+     - ``top_ax_ring_tail_rewrite``, ``top_rx_ring_tail_rewrite``
+   * - R3-4
+     - A CONTROL counter clear in the cycles where a ring write's counts
+       are staged is lost, and the counters take the staged sums.
+     - Medium
+     - A clear up to the commit leaves the record's fields alone, and the
+       counts commit two cycles after the write ends.
+     - ``top_ax_counter_clear``, ``top_rx_counter_clear``
+   * - R3-5
+     - A job whose bins all committed waits behind a full ring past its
+       timeout and would end TIMEOUT, and the order of an abort and a
+       timeout taken together is not defined.
+     - Medium
+     - A job with every bin committed ends OK, commits made while an abort
+       or timeout is taken still count, and an abort and a timeout in one
+       cycle give ABORTED.
+     - ``top_ax_timeout_cases``
+   * - R3-6
+     - Words 2 and 3 of a record are not defined for a job that ended
+       before its noise result committed.
+     - Medium
+     - Both words are zero in that case.
+     - ``top_ax_noise_pass_end``, ``top_rx_noise_pass_end``
+   * - R3-7
+     - A priority job becomes ready after another context's next bin has
+       been offered but before the sequencer takes it, and waits two slots.
+     - High
+     - The RTL already offered only priority work while a priority job is
+       ready and killed a held speculative bin as a level condition. The
+       specification now says so.
+     - ``top_ax_priority_offsets``
+
+The reviewer also checked and found sound the exact 4:2:1:1 cycle with
+every context ready, the slot bound of a priority start during a held
+speculative bin, abort with a full ring, the timeout bound, the 16-bit ring
+counters, RING_ERROR reporting each job once, a core reset in a ring write,
+the bank layout and write-back spacing of the full-code-space sums, their
+36-bit bound over 40 terms, and the cost of a full-code-space bin.
