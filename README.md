@@ -91,7 +91,8 @@ The following work in this release and are checked by the tests named in
 - One result ring per context: up to 8 on-chip entries of 128 bytes read
   over APB in the receiver build, or entries in memory written as one
   8-beat AXI4 burst per record in the offload build. A full ring or a
-  failed ring write stops only its own context.
+  failed ring write stops only its own context, and a record that finds
+  its ring full is parked until software frees an entry.
 - One level interrupt per context with write-one-to-clear status, enables
   and a master enable.
 - C register header `sw/sbk_regs.h`, checked against the RTL by the
@@ -165,6 +166,9 @@ Simulation uses the project's own behavioural models of the macros in
 | Combiner phase rate on E5a codes | Dual mode at K = 10 and pilot mode at K = 20 on 100-chip codes take 20 cycles a phase, so at W = 2,048 each bin holds the FFT for about 16,384 cycles, a figure calculated from `doc/units.rst` section 5.2 and not measured |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Scheduler turn at a job boundary | A context keeps its turn while its next slot waits for its last bins to commit, so the datapath idles then. The cost was not measured |
+| Filter-clearing kill after a discard | A priority kill's clearing kill replaces a discard's filter before the discarded bin's re-run has produced a result. This is safe because a result already under way reaches the peak unit within about 12 cycles, which no case was found to exceed, but the margin has not been proved |
+| Ring park registers | The per-context registers that hold a record while its ring is full (about 2,800 flops) have not been synthesized or covered |
+| `ring_tail_rewrite` timing | The test assumes its RING_TAIL write lands before the record arrives. The APB driver is shared with the ring reader, so another seed can move the write a few cycles later, where the test still passes but no longer exercises the case |
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
 | Proof depth | The scheduler queue's order and depth are asserted in simulation but not proved. The job engine is proved to 24 cycles and the AXI reader's beat order to 28 |
 | Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system |
