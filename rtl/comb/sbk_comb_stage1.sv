@@ -10,6 +10,7 @@ module sbk_comb_stage1
   localparam int                  ALIGN_IDX_W    = $clog2(ALIGN_PICKS),
   localparam int                  TABLE_IDX_W    = TABLE_BLOCKS - 1,
   localparam int                  TABLE_BIT_W    = $clog2(TABLE_IDX_W),
+  localparam int                  CODE_IDX_W     = $clog2(SECONDARY_W),
   localparam logic [LANE_IDX_W:0] ALIGN_ROUND_UP = (LANE_IDX_W + 1)'(ALIGN_PICKS - 1)
 ) (
   input logic                         clk,
@@ -97,6 +98,13 @@ module sbk_comb_stage1
       rotate_half(code[ACC_LANES-1:HALF_LANES], length),
       rotate_half(code[HALF_LANES-1:0], length)
     };
+  endfunction
+
+  // Code chip of a lane. Rounds never pass the code length, so the index is
+  // kept to the code width to avoid reads past its end.
+  function automatic logic [CODE_IDX_W-1:0] code_chip(input logic [ROUND_W-1:0] round_now,
+                                                      input int lane);
+    return CODE_IDX_W'(ACC_LANES * int'(round_now) + lane);
   endfunction
 
   // Planes past the last read as zero
@@ -236,15 +244,15 @@ module sbk_comb_stage1
       lane_picks       <= round_picks;
       for (int l = 0; l < ACC_LANES; l++) begin
         mask_valid[l]    <= (ACC_LANES * int'(round) + l) < int'(op_np);
-        mask_minority[l] <= pilot_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l];
+        mask_minority[l] <= pilot_now[code_chip(round, l)] ^ op_flip[code_chip(round, l)];
         if (op_table) mask_negate[l] <= table_sign(l, block);
-        else mask_negate[l] <= !op_split && data_now[ACC_LANES*round+l];
-        mask_take[l] <= !op_split || (data_now[ACC_LANES*round+l] ^ op_flip[ACC_LANES*round+l]);
-        mask_start[l] <= !op_table && !op_split && start_now[ACC_LANES*round+l]
+        else mask_negate[l] <= !op_split && data_now[code_chip(round, l)];
+        mask_take[l] <= !op_split || (data_now[code_chip(round, l)] ^ op_flip[code_chip(round, l)]);
+        mask_start[l] <= !op_table && !op_split && start_now[code_chip(round, l)]
             && !(op_data_split && (l >= HALF_LANES) && op_pilot_off);
         mask_past[l] <= op_data_split && (l >= HALF_LANES) && (block == '0)
             && bin_setup[op_token.ctx].past[l];
-        mask_flip[l] <= op_flip[ACC_LANES*round+l];
+        mask_flip[l] <= op_flip[code_chip(round, l)];
       end
     end
   end
