@@ -28,7 +28,7 @@ package sbk_comb_pkg;
   localparam int T_W            = 5;                    // block counter
   localparam int HALF_PLANES    = PLANES / 2;           // dual channel split
   localparam int OPERAND_SLOTS  = 2;
-  localparam int RESULT_SLOTS   = 4;
+  localparam int RESULT_SLOTS   = 8;
   localparam int SQUARE_LATENCY = 6;
   localparam int FLOAT_LATENCY  = 2;
   localparam int TREE_LEVELS    = $clog2(SQ_LANES);

@@ -143,7 +143,9 @@ module sbk_comb_stage2
   // A split data bin holds the upper half of alignment d in lane HALF_LANES + d.
   always_comb begin
     for (int s = 0; s < ALIGN_PICKS; s++) begin
-      bank_upper[s] = bank_lanes[LANE_IDX_W'(ALIGN_PICKS*int'(pick)+HALF_LANES+s)];
+      logic [LANE_IDX_W-1:0] upper_index;
+      upper_index   = LANE_IDX_W'(ALIGN_PICKS * int'(pick) + HALF_LANES + s);
+      bank_upper[s] = bank_lanes[upper_index];
     end
   end
 
@@ -209,7 +211,82 @@ module sbk_comb_stage2
   end
 
   // ===========================================================================
-  // Pilot correlation, data sums and table entries
+  // Pilot correlation low half, data sums and table entries
+  // ===========================================================================
+
+  // R_sum reaches every lane, so R_sum - 2 minority is formed over two stages
+  // to keep the carry chain behind that fan-out short. The low half and its
+  // borrow are registered here and the high half is formed in the next stage.
+  localparam int PILOT_LOW_W = ACC_W / 2;
+  localparam int PILOT_HIGH_W = ACC_W - PILOT_LOW_W;
+
+  typedef struct packed {
+    logic [PILOT_LOW_W:0] re;
+    logic [PILOT_LOW_W:0] im;
+  } pilot_low_t;
+
+  typedef struct packed {
+    logic [PILOT_HIGH_W-1:0] re;
+    logic [PILOT_HIGH_W-1:0] im;
+  } pilot_high_t;
+
+  logic                             half_go;
+  pick_meta_t                       half_meta;
+  logic signed   [  EXP_BASE_W-1:0] half_exp;
+  logic          [      SQ_IDX_W:0] half_table_lanes;
+  pilot_high_t                      half_sum_high;
+  pilot_low_t    [   ACC_LANES-1:0] half_pilot_low;
+  pilot_high_t   [   ACC_LANES-1:0] half_twice_high;
+  sbk_comb_sum_t [ ALIGN_PICKS-1:0] half_same;
+  sbk_comb_sum_t [ ALIGN_PICKS-1:0] half_differ;
+  sbk_comb_sum_t [TABLE_GROUPS-1:0] half_table;
+  logic          [   ACC_LANES-1:0] half_valid;
+  logic          [   ACC_LANES-1:0] half_flip;
+  logic          [ ALIGN_PICKS-1:0] half_cross;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) half_go <= 1'b0;
+    else half_go <= pick_go;
+  end
+
+  // A table entry is in the first sum of its lane, because its second sum
+  // is zero.
+  always_ff @(posedge clk) begin
+    half_meta        <= pick_meta;
+    half_exp         <= pick_exp;
+    half_sum_high.re <= pick_sum.re[ACC_W-1:PILOT_LOW_W];
+    half_sum_high.im <= pick_sum.im[ACC_W-1:PILOT_LOW_W];
+    if (pick_k > K_W'(SQ_IDX_W)) half_table_lanes <= (SQ_IDX_W + 1)'(SQ_LANES);
+    else half_table_lanes <= (SQ_IDX_W + 1)'(1) << (pick_k - 1'b1);
+    for (int s = 0; s < ACC_LANES; s++) begin
+      half_valid[s]        <= pick_lane[s].valid;
+      half_flip[s]         <= pick_lane[s].flip;
+      half_pilot_low[s].re <= {1'b0, pick_sum.re[PILOT_LOW_W-1:0]}
+                            - {1'b0, pick_lane[s].minority.re[PILOT_LOW_W-2:0], 1'b0};
+      half_pilot_low[s].im <= {1'b0, pick_sum.im[PILOT_LOW_W-1:0]}
+                            - {1'b0, pick_lane[s].minority.im[PILOT_LOW_W-2:0], 1'b0};
+      half_twice_high[s].re <= pick_lane[s].minority.re[ACC_W-2:PILOT_LOW_W-1];
+      half_twice_high[s].im <= pick_lane[s].minority.im[ACC_W-2:PILOT_LOW_W-1];
+    end
+    for (int s = 0; s < ALIGN_PICKS; s++) begin
+      half_cross[s]     <= pick_lane[s].crossing;
+      half_same[s].re   <= pick_lane[s].first.re + pick_lane[s].second.re;
+      half_same[s].im   <= pick_lane[s].first.im + pick_lane[s].second.im;
+      half_differ[s].re <= pick_lane[s].first.re - pick_lane[s].second.re;
+      half_differ[s].im <= pick_lane[s].first.im - pick_lane[s].second.im;
+    end
+    for (int g = 0; g < TABLE_GROUPS; g++) begin
+      if (pick_table_neg[g]) begin
+        half_table[g].re <= -pick_table[g].re;
+        half_table[g].im <= -pick_table[g].im;
+      end else begin
+        half_table[g] <= pick_table[g];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pilot correlation high half
   // ===========================================================================
 
   logic                             part_go;
@@ -223,39 +300,38 @@ module sbk_comb_stage2
   logic          [   ACC_LANES-1:0] part_valid;
   logic          [   ACC_LANES-1:0] part_flip;
   logic          [ ALIGN_PICKS-1:0] part_cross;
+  logic                             part_aligned;
+  logic                             part_data;
+  logic                             part_exhaustive;
 
   always_ff @(posedge clk) begin
     if (!rst_n) part_go <= 1'b0;
-    else part_go <= pick_go;
+    else part_go <= half_go;
   end
 
-  // R_sum - 2 minority is Y, or -Y when the minority chips are +1. A table
-  // entry is in the first sum of its lane, because its second sum is zero.
+  // R_sum - 2 minority is Y, or -Y when the minority chips are +1.
   always_ff @(posedge clk) begin
-    part_meta <= pick_meta;
-    part_exp  <= pick_exp;
-    if (pick_k > K_W'(SQ_IDX_W)) part_table_lanes <= (SQ_IDX_W + 1)'(SQ_LANES);
-    else part_table_lanes <= (SQ_IDX_W + 1)'(1) << (pick_k - 1'b1);
+    part_meta        <= half_meta;
+    part_exp         <= half_exp;
+    part_aligned     <= aligned_mode(half_meta.mode);
+    part_data        <= (half_meta.mode == MODE_DATA);
+    part_exhaustive  <= (half_meta.mode == MODE_EXHAUSTIVE);
+    part_table_lanes <= half_table_lanes;
+    part_valid       <= half_valid;
+    part_flip        <= half_flip;
+    part_cross       <= half_cross;
+    part_same        <= half_same;
+    part_differ      <= half_differ;
+    part_table       <= half_table;
     for (int s = 0; s < ACC_LANES; s++) begin
-      part_valid[s]    <= pick_lane[s].valid;
-      part_flip[s]     <= pick_lane[s].flip;
-      part_pilot[s].re <= pick_sum.re - (pick_lane[s].minority.re <<< 1);
-      part_pilot[s].im <= pick_sum.im - (pick_lane[s].minority.im <<< 1);
-    end
-    for (int s = 0; s < ALIGN_PICKS; s++) begin
-      part_cross[s]     <= pick_lane[s].crossing;
-      part_same[s].re   <= pick_lane[s].first.re + pick_lane[s].second.re;
-      part_same[s].im   <= pick_lane[s].first.im + pick_lane[s].second.im;
-      part_differ[s].re <= pick_lane[s].first.re - pick_lane[s].second.re;
-      part_differ[s].im <= pick_lane[s].first.im - pick_lane[s].second.im;
-    end
-    for (int g = 0; g < TABLE_GROUPS; g++) begin
-      if (pick_table_neg[g]) begin
-        part_table[g].re <= -pick_table[g].re;
-        part_table[g].im <= -pick_table[g].im;
-      end else begin
-        part_table[g] <= pick_table[g];
-      end
+      part_pilot[s].re <= {
+        half_sum_high.re - half_twice_high[s].re - PILOT_HIGH_W'(half_pilot_low[s].re[PILOT_LOW_W]),
+        half_pilot_low[s].re[PILOT_LOW_W-1:0]
+      };
+      part_pilot[s].im <= {
+        half_sum_high.im - half_twice_high[s].im - PILOT_HIGH_W'(half_pilot_low[s].im[PILOT_LOW_W]),
+        half_pilot_low[s].im[PILOT_LOW_W-1:0]
+      };
     end
   end
 
@@ -282,7 +358,8 @@ module sbk_comb_stage2
   // Where the pilot sum came out as -Y the data signs are turned too, which
   // gives -S and the same |S|^2, so the combination keeps its true signs.
   // Data mode has Y = 0 and keeps only (+,+) and (+,-). Its pilot sums are
-  // not zero when the upper lanes hold half of the blocks.
+  // not zero when the upper lanes hold half of the blocks. The mode reaches
+  // every lane, so it comes decoded from the stage before.
   for (genvar i = 0; i < SQ_LANES; i++) begin : g_trial
     localparam int SLOT = i / PAIRS;
     localparam int PAIR = i % PAIRS;
@@ -296,27 +373,23 @@ module sbk_comb_stage2
     logic          valid;
 
     always_comb begin
-      case (part_meta.mode)
-        MODE_DUAL, MODE_DATA: begin
-          left = (part_meta.mode == MODE_DATA) ? '0 : part_pilot[SLOT];
-          right = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
-          subtract = FIRST_NEG ^ part_flip[SLOT];
-          valid    = part_valid[SLOT] && ((PAIR < 2) || part_cross[SLOT])
-                  && ((part_meta.mode == MODE_DUAL) || (PAIR == 0) || (PAIR == 2));
-        end
-        MODE_EXHAUSTIVE: begin
-          left     = part_same[ENTRY];
-          right    = part_table[GROUP];
-          subtract = 1'b0;
-          valid    = (SQ_IDX_W + 1)'(i) < part_table_lanes;
-        end
-        default: begin
-          left     = (i < ACC_LANES) ? part_pilot[i%ACC_LANES] : '0;
-          right    = '0;
-          subtract = 1'b0;
-          valid    = (i < ACC_LANES) && part_valid[i%ACC_LANES];
-        end
-      endcase
+      if (part_aligned) begin
+        left     = part_data ? '0 : part_pilot[SLOT];
+        right    = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
+        subtract = FIRST_NEG ^ part_flip[SLOT];
+        valid    = part_valid[SLOT] && ((PAIR < 2) || part_cross[SLOT])
+                && (!part_data || (PAIR == 0) || (PAIR == 2));
+      end else if (part_exhaustive) begin
+        left     = part_same[ENTRY];
+        right    = part_table[GROUP];
+        subtract = 1'b0;
+        valid    = (SQ_IDX_W + 1)'(i) < part_table_lanes;
+      end else begin
+        left     = (i < ACC_LANES) ? part_pilot[i%ACC_LANES] : '0;
+        right    = '0;
+        subtract = 1'b0;
+        valid    = (i < ACC_LANES) && part_valid[i%ACC_LANES];
+      end
     end
 
     always_ff @(posedge clk) begin
