@@ -38,7 +38,10 @@ module sbk_sched_checker
     input logic          [  CTX-1:0][WEIGHT_W:0] credits,
     input logic          [  CTX-1:0]             engine_end,
     input logic          [  CTX-1:0]             engine_kill,
-    input logic          [  CTX-1:0]             engine_offer
+    input logic          [  CTX-1:0]             engine_offer,
+    input logic                                  begin_busy,
+    input logic          [CTX_W-1:0]             begin_ctx,
+    input logic          [  CTX-1:0]             beginning
 );
 
   logic start_fire;
@@ -283,6 +286,14 @@ module sbk_sched_checker
     else $error("sbk_sched: context %0d ends a job with a kill or a command pending", c);
   end
 
+  // The one-hot copy of the context being begun
+  assert_beginning :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    beginning == (begin_busy ? CTX'(1) << begin_ctx : CTX'(0))
+  )
+  else $error("sbk_sched: beginning %b does not name context %0d", beginning, begin_ctx);
+
   for (genvar c = 0; c < CTX; c++) begin : g_credits
     assert_credits_bounded :
     assert property (
@@ -327,5 +338,8 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .credits      (credits),
     .engine_end   (job_end_req),
     .engine_kill  (job_kill_req),
-    .engine_offer (job_offer_pending)
+    .engine_offer (job_offer_pending),
+    .begin_busy   (begin_state != BEGIN_IDLE),
+    .begin_ctx    (begin_ctx),
+    .beginning    (beginning)
 );

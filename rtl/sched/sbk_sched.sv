@@ -295,26 +295,25 @@ module sbk_sched
     end
   end
 
-  // A job read from the queue is still the context's work until it starts
-  always_comb begin
-    for (int c = 0; c < CTX; c++)
-    beginning[c] = begin_state != BEGIN_IDLE && begin_ctx == CTX_W'(c);
-  end
-
   assign ram_read      = begin_state == BEGIN_READ;
   assign ram_read_addr = {begin_ctx, queue_next[begin_ctx]};
 
+  // A job read from the queue is still the context's work until it starts.
+  // That context is also held one-hot in beginning, because the turn and
+  // abort logic read it late in the cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       begin_state <= BEGIN_IDLE;
       begin_ctx   <= '0;
       begin_job   <= '0;
+      beginning   <= '0;
     end else begin
       case (begin_state)
         BEGIN_IDLE: begin
           if (begin_pick_valid) begin
             begin_state <= BEGIN_READ;
             begin_ctx   <= begin_pick;
+            beginning   <= CTX'(1) << begin_pick;
           end
         end
         BEGIN_READ: begin
@@ -324,9 +323,15 @@ module sbk_sched
         BEGIN_WAIT: begin_state <= BEGIN_LOAD;
         BEGIN_LOAD: begin_state <= BEGIN_START;
         BEGIN_START: begin
-          if (jobs.start_ready) begin_state <= BEGIN_IDLE;
+          if (jobs.start_ready) begin
+            begin_state <= BEGIN_IDLE;
+            beginning   <= '0;
+          end
         end
-        default: begin_state <= BEGIN_IDLE;
+        default: begin
+          begin_state <= BEGIN_IDLE;
+          beginning   <= '0;
+        end
       endcase
     end
   end
@@ -769,8 +774,7 @@ module sbk_sched
   logic [TICK_W-1:0] tick_count;
 
   // An abort waits while its context's job is being read from the queue
-  assign contexts.abort_ready = rst_n && !(begin_state != BEGIN_IDLE &&
-                                           begin_ctx == contexts.abort_ctx);
+  assign contexts.abort_ready = rst_n && !beginning[contexts.abort_ctx];
   assign abort_fire = contexts.abort_valid && contexts.abort_ready;
 
   always_comb begin
