@@ -166,20 +166,20 @@ revision.
    ============================== ============ ============ ===============
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
-   Cells, macros included         528,735      524,643      ``make synth``
-   Registers                      95,549       95,667       ``make synth``
-   Area, um2                      609,329      422,191      ``make synth``
-   Macros                         273          221          ``make synth``
-   Setup slack, estimate, ps      +122         +120         ``make synth``
-   Worst slack, netlist, ps       +2           \-5.7        ``make synth``
-   Total negative slack, netlist  0 ps         \-10.3 ps    ``make synth``
-   Failing endpoints, netlist     0            3            ``make synth``
+   Cells, macros included         835,614      833,065      ``make synth``
+   Registers                      165,765      166,265      ``make synth``
+   Area, um2                      658,186      469,891      ``make synth``
+   Macros                         278          222          ``make synth``
+   Setup slack, estimate, ps      +139         +43          ``make synth``
+   Worst slack, netlist, ps       \-27.5       +2.9         ``make synth``
+   Total negative slack, netlist  \-1,415 ps   0 ps         ``make synth``
+   Failing endpoints, netlist     72           0            ``make synth``
    Hold slack                     not run      not run
    Fast corner                    not run      not run
    ============================== ============ ============ ===============
 
-The three failing endpoints of the offload build are twiddle partial
-products of ``u_fft`` (section 4.5).
+The 72 failing endpoints of the receiver build are the statistic words of
+three squaring lanes of ``u_comb`` (section 4.5).
 
 4.2 Units
 ---------
@@ -193,14 +193,14 @@ cells between the launching register and the endpoint.
    ========= ======== ========== ========== ====== =========== =======
    Instance  Cells    Area um2   Logic um2  Macros Worst ps    Depth
    ========= ======== ========== ========== ====== =========== =======
-   u_ingest  6,220    188,681    865        56     +265        25
-   u_wipe    36,191   5,298      5,298      0      +10         25
-   u_fft     230,770  85,559     30,178     91     +15         25
-   u_xmul    60,027   230,203    8,676      84     +2          24
-   u_comb    133,752  90,488     19,008     36     +32         26
-   u_peak    31,772   4,484      4,484      0      +98         28
-   u_sched   8,709    1,709      1,215      6      +65         22
-   u_regs    21,140   2,898      2,898      0      +303        22
+   u_ingest  6,215    188,682    866        56     +402        17
+   u_wipe    36,229   5,305      5,305      0      +49         22
+   u_fft     232,324  85,773     30,392     91     +11         28
+   u_xmul    60,572   230,270    8,744      84     +63         23
+   u_comb    430,527  136,418    64,938     36     \-27.5      14
+   u_peak    33,075   4,679      4,679      0      +154        23
+   u_sched   18,236   3,237      2,660      7      +32         11
+   u_regs    18,265   3,811      2,435      4      +147        33
    ========= ======== ========== ========== ====== =========== =======
 
 .. table:: Units, offload build (``make synth``)
@@ -208,14 +208,14 @@ cells between the launching register and the endpoint.
    ========= ======== ========== ========== ====== =========== =======
    Instance  Cells    Area um2   Logic um2  Macros Worst ps    Depth
    ========= ======== ========== ========== ====== =========== =======
-   u_ingest  4,721    1,748      647        4      +60         24
-   u_wipe    36,004   5,310      5,310      0      +0.2        24
-   u_fft     229,953  85,559     30,177     91     \-5.7       25
-   u_xmul    61,780   230,386    8,859      84     +42         25
-   u_comb    129,267  89,949     18,468     36     +52         25
-   u_peak    31,930   4,501      4,501      0      +127        26
-   u_sched   9,230    1,787      1,293      6      +41         24
-   u_regs    21,345   2,924      2,924      0      +177        25
+   u_ingest  4,728    1,749      648        4      +165        29
+   u_wipe    36,403   5,339      5,339      0      +12         24
+   u_fft     227,469  85,400     30,019     91     +9.8        25
+   u_xmul    62,027   230,430    8,904      84     +67         28
+   u_comb    429,930  136,224    64,744     36     +7.3        15
+   u_peak    32,671   4,631      4,631      0      +2.9        22
+   u_sched   20,748   3,559      2,982      7      +16.5       24
+   u_regs    18,828   2,542      2,542      0      +148        23
    ========= ======== ========== ========== ====== =========== =======
 
 4.3 Macros
@@ -229,10 +229,10 @@ The macros of each build, counted by kind, are given below.
    Kind                 Receiver   Offload
    ==================== ========== ==========
    fakeram7_2048x39     148        92
-   fakeram7_256x32      83         83
+   fakeram7_256x32      87         83
    fakeram7_128x64      20         20
    fakeregfile_128x64   16         20
-   fakeregfile_32x46    6          6
+   fakeregfile_32x46    7          7
    ==================== ========== ==========
 
 4.4 Paths Near the Period
@@ -248,22 +248,23 @@ there are 166.7 ps lower.
    ======== ========= ====== ================================================
    Build    Slack ps  Depth  From and to
    ======== ========= ====== ================================================
-   Offload  +120      25     u_comb/u_stage2.pick_sum to
-                             u_comb/u_stage2.part_pilot
-   Offload  +128      23     u_comb/u_stage2.pick_sum to
-                             u_comb/u_stage2.part_pilot
-   Receiver +122      29     u_fft/g_stage[3] twiddle out_data to
-                             u_fft/g_stage[4] delay line (low_q)
-   Receiver +122      29     u_fft/g_stage[3] twiddle out_data to
-                             u_fft/g_stage[4] delay line (high_q)
+   Offload  +43       29     u_comb/u_stage2.part_aligned to
+                             u_comb/u_stage2.trial_value
+   Offload  +43       28     u_comb/u_stage2.part_aligned to
+                             u_comb/u_stage2.trial_value
+   Receiver +139      24     u_fft/g_stage[2] rotation out_data to
+                             u_fft/g_stage[3] delay line (low_q)
+   Receiver +139      24     u_fft/g_stage[2] rotation out_data to
+                             u_fft/g_stage[3] delay line (high_q)
    ======== ========= ====== ================================================
 
 4.5 Timing Fixes and Remaining Misses
 -------------------------------------
 
-Before this revision the netlist slack was \-135 ps (receiver) and \-152
-ps (offload), with more than 1,000 failing endpoints in each build, and the
-estimate \+20 ps and \-15 ps. The changes were:
+Before the synthesis aim and the first fixes below, the netlist slack was
+\-135 ps (receiver) and \-152 ps (offload), with more than 1,000 failing
+endpoints in each build, and the estimate \+20 ps and \-15 ps. The changes
+of the RTL for timing are:
 
 * Synthesis aim of 0.9 (section 3). Alone, on the earlier RTL, it brought
   the offload build to \-10.6 ps in the netlist and \+77 ps by the
@@ -275,22 +276,45 @@ estimate \+20 ps and \-15 ps. The changes were:
   land one cycle later; ``written`` still follows the last write.
 * The spectrum multiplier ``sbk_xmul_product`` splits its 30-bit digit sums
   and 29-bit digit join into two registered segments of at most 15 bits
-  each. gatesyn had built them as ripple chains of 28 full adders that
+  each. Synthesis had built them as ripple chains of 28 full adders that
   missed the clock by up to 75 ps by the estimate. The product takes 8
   cycles instead of 6.
 * The FFT twiddle sum stage splits each shifted partial product at the
   rounding point, so it adds 16-bit low parts and 22-bit high parts in
   place of a 38-bit sum, and the rounding stage adds the low carry. The
   arithmetic and the latency are unchanged.
+* Stage 2 of the combiner forms the pilot sum ``R_sum - 2 minority`` over
+  two stages, because ``R_sum`` reaches all 64 lanes and the 24-bit
+  subtract behind that fan-out was the latest path of the offload
+  estimate. The low 12 bits and their borrow are registered first, and the
+  high 12 bits follow in the next stage. Stage 2 takes one cycle more, so
+  the result queue of the combiner holds eight phases instead of four.
+  With four, the credits of the queue had already bounded data mode, and
+  the extra cycle would have slowed it from 5.00 to 5.25 cycles per
+  phase. With eight, data E5b at K = 4 takes 2.62 cycles per phase
+  instead of 5.00, and every other rate of ``comb_rate_s4`` and
+  ``comb_mode_rate_s23`` is unchanged.
+* The hypothesis stage of stage 2 reads the mode decoded and registered one
+  stage earlier, because the mode selects the operands of all 64 lanes.
+* The scheduler holds the context whose job is being begun one-hot beside
+  ``begin_ctx``. The turn, flush and abort logic had decoded ``begin_ctx``
+  late in the cycle, and the offload netlist missed by 30.3 ps at a job
+  engine's ``end_fail_bin`` through that decode (``make synth`` before the
+  change).
 
 A change that took the butterfly's rounding one into its add as a carry
 was measured and taken back: it put the schedule bit, read by slot from
 the frame table, at the head of the carry chain, and the offload estimate
 missed the clock by 60 ps.
 
-The one remaining miss is the twiddle partial-product stage of ``u_fft``
-in the offload build, from ``real_mag_q`` or ``imag_mag_q`` to
-``partial_q`` (a 19 x 7 product, 25 cells), at \-5.7 ps in the netlist,
-its best over the three runs (\-22 ps and \-73 ps before). The estimate
-of the same stage meets the clock. The same stage passes in the receiver
-build (+15 ps).
+The one remaining miss is the normalizing stage of the float conversion in
+the squaring lanes of ``u_comb`` in the receiver build, from ``length_q``
+to ``stat``, at \-27.5 ps on three lanes. ``length_q`` drives the shift
+and the exponent sum of its lane through one small inverter with 24 loads,
+and the exponent range test selects all 24 bits of the statistic word, so
+the unbuffered netlist overstates this path. Its best slack was +36.6 ps,
+in the receiver build of the run before the scheduler change, and the
+offload build meets it at +7.3 ps. The estimate of the same stage meets
+the clock in both builds. The latest path of the offload estimate, the
+hypothesis stage at +43 ps, stayed between +43 ps and +114 ps over the
+last three runs of ``make synth``.

@@ -98,7 +98,7 @@ Each figure names the make target that measured it.
 | Line and branch coverage of the RTL after exclusions, measured before the last changes to the combiner's squares, the APB read path and the peak unit's job end | `make coverage` | 99.5 % lines, 97.8 % branches | 90 % |
 | Mutants: 29 one-line RTL faults | `make mutants` | 23 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles) | `make test` (`formal_*`) | all pass | all pass |
-| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +122 ps and +2 ps, offload +120 ps and -5.7 ps (3 endpoints); see `doc/implementation.rst` | 600 MHz |
+| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +139 ps and -27.5 ps (72 endpoints), offload +43 ps and +2.9 ps; see `doc/implementation.rst` | 600 MHz |
 
 ## Running the Checks
 
@@ -132,7 +132,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Test `top_ax_e5a_pilot` fails | At seed 24 pilot alignment 53 wins at the injected phase and bin instead of 77. Their K = 8 windows differ in one chip up to sign, so they are not equivalent, and noise of 4.5 sigma in that block decides it. Such a swap has a probability of 1.3e-4 for this job (`dv/tb/README.rst`). The record matches the model |
 | Exhaustive, data and full-code-space combiner modes | Not built yet in the combiner. The scheduler accepts such descriptors within the limits of `doc/interface.rst` |
 | Statistical acceptance (detection statistic within 0.3 dB, false-alarm rate, cold-start detection) | Not built yet |
-| Timing at 600 MHz | `make synth` meets the clock by the layout estimate in both builds (+122 ps receiver, +120 ps offload) and in the receiver build's netlist. The offload netlist misses by 5.7 ps on 3 endpoints, in the FFT twiddle partial-product stage (`real_mag_q` to `partial_q`), its best of three runs. Synthesis aims at 90 % of the period, because gatesyn spends any spare time on area (`doc/implementation.rst`, sections 3 and 4.5) |
+| Timing at 600 MHz | `make synth` meets the clock by the layout estimate in both builds (+139 ps receiver, +43 ps offload) and in the offload build's netlist. The receiver netlist misses by 27.5 ps on 72 endpoints, in the float normalizing stage of three of the combiner's squaring lanes (`length_q` to `stat`), whose best run gave +36.6 ps. Synthesis aims at 90 % of the period, because it spends any spare time on area (`doc/implementation.rst`, sections 3 and 4.5) |
 | Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
 | `make coverage` fails | In its last run nine cover points were never hit, among them two bins open in the combiner at once, dual mode beyond K = 10 (not a legal setting, so the bin must become an ignored one) and pilot mode at K = 10. The target is not yet part of CI, because its Verilator builds take 10 to 20 minutes |
 | Scheduler queue | Its order and depth are asserted in simulation but not proved. The AXI reader's beat order is proved to 28 cycles only |
