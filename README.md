@@ -129,7 +129,7 @@ figures were measured by the named test alone
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
 | Mutants: 30 one-line RTL faults | `make mutants` | 24 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles), scheduler job engine end and issue (bounded, 24 cycles) | `make test` (`formal_*`) | all pass | all pass |
-| Synthesis, full size, slow corner | `make synth` | receiver +122 ps and +2 ps, offload +120 ps and -5.7 ps (3 endpoints), by the layout estimate and in the netlist before buffering and sizing, measured before the new combiner modes, scheduler and register unit were merged (`doc/implementation.rst`) | 600 MHz |
+| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +139 ps and -27.5 ps (72 endpoints), offload +43 ps and +2.9 ps; see `doc/implementation.rst` | 600 MHz |
 
 ## Running the Checks
 
@@ -159,7 +159,7 @@ Simulation uses the project's own behavioural models of the macros in
 
 | Item | Reason |
 |------|--------|
-| Timing at 600 MHz | The last `make synth` figures predate the new combiner modes, scheduler and register unit. Then the clock was met by the layout estimate in both builds (+122 ps receiver, +120 ps offload) and in the receiver build's netlist, and the offload netlist missed by 5.7 ps on 3 endpoints in the FFT twiddle partial-product stage (`real_mag_q` to `partial_q`). Synthesis aims at 90 % of the period, because synthesis spends any spare time on area (`doc/implementation.rst`, sections 3 and 4.5) |
+| Timing at 600 MHz | `make synth` meets the clock by the layout estimate in both builds (+139 ps receiver, +43 ps offload) and in the offload build's netlist. The receiver netlist misses by 27.5 ps on 72 endpoints, in the float normalizing stage of three of the combiner's squaring lanes (`length_q` to `stat`), whose best run gave +36.6 ps. Synthesis aims at 90 % of the period, because it spends any spare time on area (`doc/implementation.rst`, sections 3 and 4.5) |
 | Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
 | `make coverage` not re-run | The last figures (99.5 % lines, 97.8 % branches, nine cover points never hit) predate the data, exhaustive and full-code-space modes, the scheduler's job engines and the register unit with its rings. The target is not part of CI, because its Verilator builds take 10 to 40 minutes |
 | Pilot and dual recovery checks can miss on noise | An alignment one chip away from the injected one can win at the test's C/N0. The analysed case (`top_ax_e5a_pilot`, seed 24, under an earlier random stream of the testbench) swapped alignments 53 and 77 with a probability of 1.3e-4 for that job (`dv/tb/README.rst`). With the current stream the test passes |
