@@ -106,11 +106,12 @@ contracts in `doc/units.rst`.
 
 Each figure names the make target that measured it. `make acceptance`
 figures were measured by the named test alone
-(`make SBK_ACCEPTANCE=1 test-NAME`).
+(`make SBK_ACCEPTANCE=1 test-NAME`), those of the statistics and the cold
+start before the last timing and review fixes were merged.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
-| Per-landing tests, formal proofs included | `make test` | 142 passed, 0 failed | all pass |
+| Per-landing tests, formal proofs included | `make test` | 154 passed, 0 failed | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
 | Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,233,321 cycles | pass |
 | Bin interval at the layout size, K = 10 | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | 35,000 cycles (the full-size target scaled by N) |
@@ -124,8 +125,8 @@ figures were measured by the named test alone
 | Detection statistic against double-precision NumPy on the same 4-bit samples, dual L5, K = 10, full size, 32 to 45 dB-Hz, 70 cells | `make acceptance` (`stats_statistic_error`) | largest difference 0.021 dB | 0.3 dB |
 | Use case 4, cold start at 38 dB-Hz over the full code space, 21 bins of 500 Hz, K = 1, B = 20, both channels, full size, engine, records bit-exact | `make acceptance` (`top_ax_cold_start_engine`) | 4 of 4 found, 10,555,525 core cycles per trial | 95 % found |
 | Use case 4, the same trials on the model over 100 seeds | `make acceptance` (`top_ax_cold_start_model`) | 100 of 100 found | 95 % found |
-| Use case 3, four backlogged contexts at 4:2:1:1, slots per context in every 64-slot window | `make test` (`top_ax_share`, `top_ax_sched_shares`) | within one slot of the share | within one slot |
-| Use case 3, priority job's first slot after its submission | `make test` (`top_ax_priority`, `top_ax_sched_priority`) | within one slot | within one slot |
+| Use case 3, four backlogged contexts at 4:2:1:1, slots per context in every 64-slot window | `make test` (`top_ax_share`, `top_ax_share_hold`, `top_ax_sched_shares`) | within one slot of the share | within one slot |
+| Use case 3, priority job's first slot after its submission | `make test` (`top_ax_priority`, `top_ax_priority_offsets`, `top_ax_sched_priority`) | within one slot | within one slot |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
 | Mutants: 30 one-line RTL faults | `make mutants` | 24 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles), scheduler job engine end and issue (bounded, 24 cycles) | `make test` (`formal_*`) | all pass | all pass |
@@ -141,7 +142,8 @@ make lint elab test mutants
 
 `make test` prints one line per test and ends with `N passed, M failed`.
 `make acceptance` adds the full-size jobs and the statistical runs, and
-`make synth` synthesizes both builds at the full size. The tools
+`make synth` synthesizes both builds at the full size. On an otherwise idle
+8-core machine the whole CI run took about nine minutes. The tools
 that run each step, their versions and their commands are in
 `tools/README.rst`. The test organisation and the known-failing convention
 are described in `doc/verification.rst`.
