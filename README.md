@@ -106,8 +106,10 @@ contracts in `doc/units.rst`.
 
 Each figure names the make target that measured it. `make acceptance`
 figures were measured by the named test alone
-(`make SBK_ACCEPTANCE=1 test-NAME`), those of the statistics and the cold
-start before the last timing and review fixes were merged.
+(`make SBK_ACCEPTANCE=1 test-NAME`). The cold-start trials and the
+model-only statistics (`stats_*`) were measured before the last timing and
+review fixes were merged, and the other acceptance figures on this
+revision.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
