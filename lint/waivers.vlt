@@ -26,3 +26,13 @@ lint_off -rule UNUSEDSIGNAL -file "*sbk_snap_if.sv" -match "*Bits of signal are 
 lint_off -rule UNUSEDSIGNAL -file "*sbk_axi_rd_if.sv" -match "*Signal is not used: 'rid'*"
 lint_off -rule UNUSEDSIGNAL -file "*sbk_axi_rd_if.sv" -match "*Signal is not used: 'rlast'*"
 lint_off -rule UNUSEDSIGNAL -file "*sbk_axi_rd_if.sv" -match "*Bits of signal are not used: 'rresp'?0?*"
+
+// Slot numbers
+// Only the scheduler and the peak unit read a tag's slot number, in bits 3:0.
+// The units that hold frames match kills by job and bin, and the scheduler's
+// last command is matched the same way.
+lint_off -rule UNUSEDSIGNAL -file "*sbk_wipe_pkg.sv" -match "*Bits of function variable are not used: '*tag'?3:0?*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_xmul_pkg.sv" -match "*Bits of function variable are not used: '*tag'?3:0?*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_comb_control.sv" -match "*Bits of * are not used: '*tag'?3:0?*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_comb_full.sv" -match "*Bits of signal are not used: 'kill_tag'?3:0?*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_sched.sv" -match "*Bits of signal are not used: 'last_tag'?3:0?*"

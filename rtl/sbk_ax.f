@@ -64,6 +64,7 @@ rtl/comb/sbk_comb_stage1.sv
 rtl/comb/sbk_comb_stage2.sv
 rtl/peak/sbk_peak.sv
 rtl/peak/sbk_peak_insert.sv
+rtl/peak/sbk_peak_filter.sv
 rtl/peak/sbk_peak_threshold.sv
 rtl/sched/sbk_sched.sv
 rtl/sched/sbk_sched_check.sv

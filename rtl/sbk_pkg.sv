@@ -74,6 +74,8 @@ package sbk_pkg;
   localparam int TIMEOUT_UNIT    = 1024;
   localparam int PAGE_W          = 12;                   // AXI window pages
   localparam int RING_RECORD_BYTES = 4 * RECORD_WORDS;
+  localparam int SLOT_SEQ_W      = 4;                    // slot sequence number
+  localparam int SLOTS_IN_FLIGHT = 8;                    // per context, below 2^SLOT_SEQ_W
 
   // ===========================================================================
   // Snapshot store
@@ -171,11 +173,24 @@ package sbk_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [CTX_W-1:0] ctx;
-    logic [JOB_W-1:0] job;
-    logic [BIN_W-1:0] bin;
-    logic             noise;     // the job's noise pass
+    logic [CTX_W-1:0]      ctx;
+    logic [JOB_W-1:0]      job;
+    logic [BIN_W-1:0]      bin;
+    logic                  noise;     // the job's noise pass
+    logic [SLOT_SEQ_W-1:0] seq;       // slot of the context, in issue order
   } sbk_tag_t;
+
+  // Sequence number within first to last, modulo 2^SLOT_SEQ_W. The range is
+  // empty when last is first - 1.
+  function automatic logic seq_within(input logic [SLOT_SEQ_W-1:0] value,
+                                      input logic [SLOT_SEQ_W-1:0] first,
+                                      input logic [SLOT_SEQ_W-1:0] last);
+    logic [SLOT_SEQ_W-1:0] offset;
+    logic [SLOT_SEQ_W-1:0] count;
+    offset = value - first;
+    count  = last - first + SLOT_SEQ_W'(1);
+    return offset < count;
+  endfunction
 
   // ===========================================================================
   // Descriptor as held by the scheduler

@@ -22,13 +22,6 @@ module sbk_peak
   // Helpers
   // ===========================================================================
 
-  function automatic logic kill_hits(input sbk_tag_t tag, input logic [CTX_W-1:0] victim_ctx,
-                                     input logic [JOB_W-1:0] victim_job,
-                                     input logic [BIN_W-1:0] victim_bin, input logic whole);
-    return tag.ctx == victim_ctx && tag.job == victim_job &&
-           (whole || (!tag.noise && tag.bin >= victim_bin));
-  endfunction
-
   // Bins within one and code phases within two, modulo N_P
   function automatic logic is_neighbor(
       input logic [BIN_W-1:0] bin_a, input logic [PHASE_W-1:0] phase_a,
@@ -62,16 +55,11 @@ module sbk_peak
   logic      [CTX-1:0][   JOB_W-1:0] job;
   logic      [CTX-1:0]               running;
 
+  logic                              start_fire;
+  logic                              end_fire;
+
   logic      [CTX-1:0]               open_valid;
-  logic      [CTX-1:0][   BIN_W-1:0] open_bin;
-
-  logic      [CTX-1:0]               filter_armed;
-  sbk_tag_t  [CTX-1:0]               filter_tag;
-  logic      [CTX-1:0]               filter_whole;
-
-  logic      [CTX-1:0]               retry_pending;
-  logic      [CTX-1:0]               retry_noise;
-  logic      [CTX-1:0][   BIN_W-1:0] retry_bin;
+  logic      [CTX-1:0][SLOT_SEQ_W-1:0] open_seq;
 
   // ===========================================================================
   // Reset release
@@ -89,21 +77,36 @@ module sbk_peak
   // Kill capture
   // ===========================================================================
 
-  logic     kill_q_valid;
-  sbk_tag_t kill_q_tag;
-  logic     kill_q_whole;
+  // A kill counts only against the running job of its context
+  logic                  kill_live;
+  logic                  kill_q_valid;
+  logic [     CTX_W-1:0] kill_q_ctx;
+  logic                  kill_q_whole;
+  logic [SLOT_SEQ_W-1:0] kill_q_first;
+  logic [SLOT_SEQ_W-1:0] kill_q_last;
+
+  assign kill_live = kill.valid && running[kill.tag.ctx] && kill.tag.job == job[kill.tag.ctx];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kill_q_valid <= 1'b0;
-      kill_q_tag   <= '0;
+      kill_q_ctx   <= '0;
       kill_q_whole <= 1'b0;
+      kill_q_first <= '0;
+      kill_q_last  <= '0;
     end else begin
-      kill_q_valid <= kill.valid;
-      kill_q_tag   <= kill.tag;
+      kill_q_valid <= kill_live;
+      kill_q_ctx   <= kill.tag.ctx;
       kill_q_whole <= kill.whole_job;
+      kill_q_first <= kill.tag.seq;
+      kill_q_last  <= kill.last_seq;
     end
   end
+
+  // The kill names work by job and slot number, and the bin is for the
+  // units that hold frames
+  logic unused_kill;
+  assign unused_kill = ^{kill.tag.bin, kill.tag.noise};
 
   // ===========================================================================
   // Stage 1: compare against the list
@@ -151,7 +154,7 @@ module sbk_peak
   // other than an insertion, because its flags would be stale.
   assign s1_hold = threshold_busy ||
                    (s2_valid && s2_item.kind != RESULT_PHASE && s2_ctx == s1_ctx) ||
-                   (kill_q_valid && kill_q_tag.ctx == s1_ctx);
+                   (kill_q_valid && kill_q_ctx == s1_ctx);
 
   assign s1_advance = s1_valid && !s1_hold;
   assign results.ready = out_of_reset && (!s1_valid || s1_advance);
@@ -214,26 +217,35 @@ module sbk_peak
     end
   end
 
+  logic s2_current;
+  logic dead;
   logic stale;
   logic live;
   logic live_phase;
   logic live_end;
   logic live_noise;
 
+  assign s2_current = s2_valid && running[s2_ctx] && s2_item.tag.job == job[s2_ctx];
+
+  sbk_peak_filter u_filter (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (start_fire),
+      .start_ctx     (jobs.start_tag.ctx),
+      .kill_valid    (kill_live),
+      .kill_ctx      (kill.tag.ctx),
+      .kill_whole    (kill.whole_job),
+      .kill_first    (kill.tag.seq),
+      .kill_last     (kill.last_seq),
+      .result_valid  (s2_current),
+      .result_ctx    (s2_ctx),
+      .result_seq    (s2_item.tag.seq),
+      .result_discard(s2_item.kind != RESULT_PHASE && s2_item.overflow),
+      .stale         (dead)
+  );
+
   always_comb begin
-    stale = !running[s2_ctx] || s2_item.tag.job != job[s2_ctx] ||
-            (filter_armed[s2_ctx] &&
-             kill_hits(
-      s2_item.tag,
-      filter_tag[s2_ctx].ctx,
-      filter_tag[s2_ctx].job,
-      filter_tag[s2_ctx].bin,
-      filter_whole[s2_ctx]
-    )) || (kill_q_valid && kill_hits(
-      s2_item.tag, kill_q_tag.ctx, kill_q_tag.job, kill_q_tag.bin, kill_q_whole
-    )) || (kill.valid && kill_hits(
-      s2_item.tag, kill.tag.ctx, kill.tag.job, kill.tag.bin, kill.whole_job
-    ));
+    stale = !s2_current || dead;
     live = s2_valid && !stale;
     live_phase = live && s2_item.kind == RESULT_PHASE;
     live_end = live && s2_item.kind == RESULT_BIN_END;
@@ -308,13 +320,6 @@ module sbk_peak
   // Context state update
   // ===========================================================================
 
-  logic start_fire;
-  logic end_fire;
-  logic retry_hit;
-
-  assign retry_hit = retry_noise[s2_ctx] ? s2_item.tag.noise
-                                         : !s2_item.tag.noise && s2_item.tag.bin == retry_bin[s2_ctx];
-
   assign jobs.start_ready = out_of_reset;
   assign start_fire = jobs.start_valid && out_of_reset;
   assign end_fire = jobs.end_valid && jobs.end_ready;
@@ -337,13 +342,7 @@ module sbk_peak
       job           <= '0;
       running       <= '0;
       open_valid    <= '0;
-      open_bin      <= '0;
-      filter_armed  <= '0;
-      filter_tag    <= '0;
-      filter_whole  <= '0;
-      retry_pending <= '0;
-      retry_noise   <= '0;
-      retry_bin     <= '0;
+      open_seq      <= '0;
     end else begin
       for (int c = 0; c < CTX; c++) begin
 
@@ -353,7 +352,7 @@ module sbk_peak
           staged_valid[c] <= new_valid;
           staged_above[c] <= staged_above[c] + COUNT_W'(s2_above);
           open_valid[c]   <= 1'b1;
-          open_bin[c]     <= s2_item.tag.bin;
+          open_seq[c]     <= s2_item.tag.seq;
         end
 
         // bin commit or discard
@@ -389,31 +388,13 @@ module sbk_peak
 
         if (threshold_valid && threshold_ctx == CTX_W'(c)) threshold[c] <= threshold_word;
 
-        // The first result of a discarded slot's rerun follows every
-        // result that the kill was meant for, so the filter ends there. A
-        // kill after a read error has no rerun and stays until the job ends.
-        if (live && s2_ctx == CTX_W'(c) && retry_pending[c] && retry_hit) begin
-          retry_pending[c] <= 1'b0;
-          filter_armed[c]  <= 1'b0;
-        end
-        if ((live_end || live_noise) && s2_ctx == CTX_W'(c) && s2_item.overflow) begin
-          retry_pending[c] <= 1'b1;
-          retry_noise[c]   <= live_noise;
-          retry_bin[c]     <= s2_item.tag.bin;
-        end
-
         // kill of the open bin
-        if (kill_q_valid && kill_q_tag.ctx == CTX_W'(c)) begin
-          filter_armed[c] <= 1'b1;
-          filter_tag[c]   <= kill_q_tag;
-          filter_whole[c] <= kill_q_whole;
-          if (open_valid[c] && kill_q_tag.job == job[c] &&
-              (kill_q_whole || open_bin[c] >= kill_q_tag.bin)) begin
-            staged_list[c]  <= kept_list[c];
-            staged_valid[c] <= kept_valid[c];
-            staged_above[c] <= kept_above[c];
-            open_valid[c]   <= 1'b0;
-          end
+        if (kill_q_valid && kill_q_ctx == CTX_W'(c) && open_valid[c] &&
+            (kill_q_whole || seq_within(open_seq[c], kill_q_first, kill_q_last))) begin
+          staged_list[c]  <= kept_list[c];
+          staged_valid[c] <= kept_valid[c];
+          staged_above[c] <= kept_above[c];
+          open_valid[c]   <= 1'b0;
         end
 
         if (end_fire && jobs.end_tag.ctx == CTX_W'(c)) running[c] <= 1'b0;
@@ -436,8 +417,6 @@ module sbk_peak
           job[c]           <= jobs.start_tag.job;
           running[c]       <= 1'b1;
           open_valid[c]    <= 1'b0;
-          filter_armed[c]  <= 1'b0;
-          retry_pending[c] <= 1'b0;
         end
       end
     end
@@ -520,8 +499,8 @@ module sbk_peak
 
   // Start and end name a job, never a bin
   logic unused_tags;
-  assign unused_tags = ^{jobs.start_tag.bin, jobs.start_tag.noise,
-                         jobs.end_tag.bin, jobs.end_tag.noise};
+  assign unused_tags = ^{jobs.start_tag.bin, jobs.start_tag.noise, jobs.start_tag.seq,
+                         jobs.end_tag.bin, jobs.end_tag.noise, jobs.end_tag.seq};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -73,6 +73,7 @@ module sbk_sched
   logic        [  CTX-1:0][ JOB_W-1:0] job_number;
   logic        [  CTX-1:0]             job_issue_noise;
   logic        [  CTX-1:0][ BIN_W-1:0] job_issue_bin;
+  logic        [  CTX-1:0][SLOT_SEQ_W-1:0] job_issue_seq;
   logic        [  CTX-1:0][ NCO_W-1:0] job_issue_carrier;
   logic        [  CTX-1:0][RATE_W-1:0] job_issue_rate;
   logic        [  CTX-1:0]             job_issue_safe;
@@ -87,6 +88,8 @@ module sbk_sched
   logic        [  CTX-1:0]             job_kill_req;
   logic        [  CTX-1:0]             job_kill_whole;
   logic        [  CTX-1:0][ BIN_W-1:0] job_kill_bin;
+  logic        [  CTX-1:0]             job_kill_cut;
+  logic        [  CTX-1:0][SLOT_SEQ_W-1:0] job_kill_seq;
   logic        [  CTX-1:0]             job_kill_grant;
   logic        [  CTX-1:0]             job_end_req;
   sbk_status_e [  CTX-1:0]             job_end_status;
@@ -114,6 +117,7 @@ module sbk_sched
         .job            (job_number[c]),
         .issue_noise    (job_issue_noise[c]),
         .issue_bin      (job_issue_bin[c]),
+        .issue_seq      (job_issue_seq[c]),
         .issue_carrier  (job_issue_carrier[c]),
         .issue_rate     (job_issue_rate[c]),
         .issue_safe     (job_issue_safe[c]),
@@ -137,6 +141,8 @@ module sbk_sched
         .kill_req       (job_kill_req[c]),
         .kill_whole     (job_kill_whole[c]),
         .kill_bin       (job_kill_bin[c]),
+        .kill_cut       (job_kill_cut[c]),
+        .kill_seq       (job_kill_seq[c]),
         .kill_grant     (job_kill_grant[c]),
         .end_req        (job_end_req[c]),
         .end_status     (job_end_status[c]),
@@ -535,6 +541,7 @@ module sbk_sched
     command.tag.job   = job_number[pick];
     command.tag.bin   = job_issue_noise[pick] ? '0 : job_issue_bin[pick];
     command.tag.noise = job_issue_noise[pick];
+    command.tag.seq   = job_issue_seq[pick];
     command.safe      = job_issue_safe[pick];
     command.new_job   = !job_issue_noise[pick] && !continuation;
     command.mode      = pick_desc.mode;
@@ -687,18 +694,25 @@ module sbk_sched
     for (int c = 0; c < CTX; c++) job_kill_grant[c] = kill_any && kill_pick == CTX_W'(c);
   end
 
+  // The cut ends at the last number stamped, because the engine issues
+  // nothing while its kill is pending. A kill without a cut names an empty
+  // range.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kill.valid     <= 1'b0;
       kill.tag       <= '0;
       kill.whole_job <= 1'b0;
+      kill.last_seq  <= '0;
     end else begin
       kill.valid     <= kill_any;
       kill.tag.ctx   <= kill_pick;
       kill.tag.job   <= job_number[kill_pick];
       kill.tag.bin   <= job_kill_bin[kill_pick];
       kill.tag.noise <= 1'b0;
+      kill.tag.seq   <= job_kill_seq[kill_pick];
       kill.whole_job <= job_kill_whole[kill_pick];
+      kill.last_seq  <= job_kill_cut[kill_pick] ? job_issue_seq[kill_pick] - SLOT_SEQ_W'(1)
+                                                : job_kill_seq[kill_pick] - SLOT_SEQ_W'(1);
     end
   end
 

@@ -20,6 +20,7 @@ module sbk_sched_job
     output logic      [ JOB_W-1:0] job,
     output logic                   issue_noise,
     output logic      [ BIN_W-1:0] issue_bin,
+    output logic [SLOT_SEQ_W-1:0] issue_seq,
     output logic      [ NCO_W-1:0] issue_carrier,
     output logic      [RATE_W-1:0] issue_rate,
     output logic                   issue_safe,
@@ -53,6 +54,8 @@ module sbk_sched_job
     output logic             kill_req,
     output logic             kill_whole,
     output logic [BIN_W-1:0] kill_bin,
+    output logic             kill_cut,
+    output logic [SLOT_SEQ_W-1:0] kill_seq,
     input  logic             kill_grant,
 
     // job end
@@ -67,10 +70,6 @@ module sbk_sched_job
 );
 
   localparam int TIMER_W = TIMEOUT_W + 1;
-
-  // A kill naming this bin drops nothing, and in the peak unit it replaces
-  // the filter of the kill before it.
-  localparam logic [BIN_W-1:0] LIFT_BIN = '1;
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -96,13 +95,12 @@ module sbk_sched_job
   logic       [ RATE_W-1:0] commit_rate_next;
 
   logic                     fail_pending;
-  logic                     retry_open;
-  logic                     deferred_valid;
-  logic       [  BIN_W-1:0] deferred_bin;
   logic                     draining;
-  logic                     lift_pending;
   logic                     cover_whole;
   logic       [  BIN_W-1:0] cover_bin;
+
+  logic  [SLOT_SEQ_W-1:0]   oldest_seq;
+  logic                     window_open;
 
   logic                     timer_running;
   logic       [TIMER_W-1:0] timer;
@@ -114,14 +112,9 @@ module sbk_sched_job
 
   logic                     running;
   logic                     outcome_hit;
-  logic                     error_live;
-  logic                     error_defer;
-  logic                     deferred_fire;
   logic                     error_hit;
   logic                     error_noise;
-  logic       [  BIN_W-1:0] error_bin;
   logic       [  BIN_W-1:0] bin_limit;
-  logic                     beyond;
   logic       [  BIN_W-1:0] retry_kill_bin;
   logic                     stop;
   logic                     commit_now;
@@ -142,33 +135,20 @@ module sbk_sched_job
     // An error counts only on issued work that is neither committed nor
     // killed. An outcome in the same cycle wins, because a commit covers
     // the bin and a discard runs the bin and every later one again.
-    error_live = running && !all_committed && error_valid && error_tag.job == job &&
-                 !(outcome_hit && (!outcome_commit || error_tag.noise == outcome_tag.noise &&
-                                   error_tag.bin == outcome_tag.bin)) &&
-                 !(preempt && !error_tag.noise && error_tag.bin >= preempt_bin) &&
-                 (error_tag.noise ? (!noise_committed && !issue_noise)
-                                  : (!issue_noise && error_tag.bin >= commit_bin &&
-                                     error_tag.bin < issue_bin &&
-                                     (!fail_pending || error_tag.bin < end_fail_bin)));
+    error_hit = running && !all_committed && error_valid && error_tag.job == job &&
+                !(outcome_hit && (!outcome_commit || error_tag.noise == outcome_tag.noise &&
+                                  error_tag.bin == outcome_tag.bin)) &&
+                !(preempt && !error_tag.noise && error_tag.bin >= preempt_bin) &&
+                (error_tag.noise ? (!noise_committed && !issue_noise)
+                                 : (!issue_noise && error_tag.bin >= commit_bin &&
+                                    error_tag.bin < issue_bin &&
+                                    (!fail_pending || error_tag.bin < end_fail_bin)));
 
-    // The peak unit lifts a discard's kill at the first result of the rerun,
-    // so an error on a later bin waits until the rerun commits. Otherwise the
-    // rerun would lift the error's kill as well.
-    error_defer = error_live && retry_open && !error_tag.noise &&
-                  (!noise_committed || error_tag.bin != commit_bin);
-    deferred_fire = deferred_valid && !retry_open && running && !all_committed && !outcome_hit &&
-                    !error_live;
-    error_hit = (error_live && !error_defer) || deferred_fire;
-    error_noise = error_live && error_tag.noise;
-    error_bin = (error_live && !error_defer) ? error_tag.bin : deferred_bin;
+    error_noise = error_hit && error_tag.noise;
 
     // A read error stops the job at its bin once the earlier bins commit
     bin_limit = fail_pending ? end_fail_bin : desc.bin_count;
 
-    // work issued beyond the discarded slot
-    if (issue) beyond = 1'b1;
-    else if (!noise_committed) beyond = !issue_noise && issue_bin != '0;
-    else beyond = issue_bin != commit_bin + BIN_W'(1);
     retry_kill_bin = noise_committed ? commit_bin + BIN_W'(1) : '0;
 
     stop = running && !all_committed && (abort || expired || error_noise);
@@ -183,54 +163,81 @@ module sbk_sched_job
   end
 
   // Kills wanted this cycle. A command of the context taken while its kills
-  // drain is killed again, and a request not yet granted is merged in.
-  logic             event_kill;
-  logic             event_whole;
-  logic [BIN_W-1:0] event_bin;
-  logic             lift_only;
-  logic             staged_kill;
-  logic             staged_whole;
-  logic [BIN_W-1:0] staged_bin;
-  logic             staged_lift;
-  logic             kill_waiting;
-  logic             merged_whole;
-  logic [BIN_W-1:0] merged_bin;
+  // drain is killed again, and a request not yet granted is merged in. A
+  // kill cuts the slots from its first number to the last one stamped, and
+  // the older first number wins a merge. A preempted slot has sent nothing,
+  // so its kill cuts no numbers and the number is used again.
+  logic                  event_kill;
+  logic                  event_whole;
+  logic [     BIN_W-1:0] event_bin;
+  logic                  event_cut;
+  logic [SLOT_SEQ_W-1:0] event_seq;
+  logic                  staged_kill;
+  logic                  staged_whole;
+  logic [     BIN_W-1:0] staged_bin;
+  logic                  staged_cut;
+  logic [SLOT_SEQ_W-1:0] staged_seq;
+  logic                  kill_waiting;
+  logic                  merged_whole;
+  logic [     BIN_W-1:0] merged_bin;
+  logic                  merged_cut;
+  logic [SLOT_SEQ_W-1:0] merged_seq;
+  logic [SLOT_SEQ_W-1:0] taken_seq;
+
+  function automatic logic [SLOT_SEQ_W-1:0] older(input logic [SLOT_SEQ_W-1:0] head,
+                                                  input logic [SLOT_SEQ_W-1:0] a,
+                                                  input logic [SLOT_SEQ_W-1:0] b);
+    return (head - a) > (head - b) ? a : b;
+  endfunction
+
+  assign taken_seq = issue_seq - SLOT_SEQ_W'(1);
 
   always_comb begin
     event_kill  = 1'b0;
     event_whole = 1'b0;
     event_bin   = '1;
+    event_cut   = 1'b0;
+    event_seq   = issue_seq;
     if (preempt) begin
       event_kill = 1'b1;
       event_bin  = preempt_bin;
     end
-    lift_only = preempt;
-    if (outcome_hit && !outcome_commit && beyond) begin
+
+    // The cut starts at the discarded slot, which has sent its last result,
+    // so it is never empty and the peak unit can match it to the discard.
+    if (outcome_hit && !outcome_commit) begin
       event_kill = 1'b1;
-      lift_only  = 1'b0;
+      event_cut  = 1'b1;
+      event_seq  = outcome_tag.seq;
       if (retry_kill_bin < event_bin) event_bin = retry_kill_bin;
     end
     if (error_hit && !error_noise) begin
       event_kill = 1'b1;
-      lift_only  = 1'b0;
-      if (error_bin < event_bin) event_bin = error_bin;
+      event_seq  = event_cut ? older(issue_seq, event_seq, error_tag.seq) : error_tag.seq;
+      event_cut  = 1'b1;
+      if (error_tag.bin < event_bin) event_bin = error_tag.bin;
     end
     if (stop) begin
       event_kill  = 1'b1;
       event_whole = 1'b1;
-      lift_only   = 1'b0;
     end
     if ((running || state == JOB_STOP) && draining && offer_taken) begin
       event_kill  = 1'b1;
       event_whole = event_whole || cover_whole;
-      lift_only   = 1'b0;
+      event_seq   = event_cut ? older(issue_seq, event_seq, taken_seq) : taken_seq;
+      event_cut   = 1'b1;
       if (cover_bin < event_bin) event_bin = cover_bin;
     end
     if (stop) event_bin = '0;
 
-    kill_waiting = kill_req && !kill_grant && kill_bin != LIFT_BIN;
+    kill_waiting = kill_req && !kill_grant;
     merged_whole = staged_whole || (kill_waiting && kill_whole);
     merged_bin   = (kill_waiting && kill_bin < staged_bin) ? kill_bin : staged_bin;
+    merged_cut   = staged_cut || (kill_waiting && kill_cut);
+    if (staged_cut && kill_waiting && kill_cut) merged_seq = older(issue_seq, staged_seq, kill_seq);
+    else if (staged_cut) merged_seq = staged_seq;
+    else if (kill_waiting && kill_cut) merged_seq = kill_seq;
+    else merged_seq = issue_seq;
   end
 
   assign issue_last = !issue_noise && issue_bin == last_bin;
@@ -244,11 +251,36 @@ module sbk_sched_job
     else slot_left <= running && (issue_noise || issue_bin < bin_limit);
   end
 
-  assign ready = running && slot_left && settle[1] && !kill_req && !draining;
+  assign ready = running && slot_left && settle[1] && !kill_req && !draining && window_open;
   assign idle = state == JOB_IDLE;
   assign more = state == JOB_START || (running && (issue_noise || issue_bin < bin_limit));
   assign steady = running && !kill_req && !draining;
   assign end_req = state == JOB_END;
+
+  // ===========================================================================
+  // Slot numbers
+  // ===========================================================================
+
+  // At most SLOTS_IN_FLIGHT slots of the job are stamped after its last
+  // outcome, so a number is used again only after every result of its last
+  // use has reached the peak unit. The window flag is registered, and every
+  // issue clears settle, which covers the cycle in which it is stale.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_seq   <= '0;
+      oldest_seq  <= '0;
+      window_open <= 1'b0;
+    end else begin
+      if (issue) issue_seq <= issue_seq + SLOT_SEQ_W'(1);
+      else if (preempt) issue_seq <= issue_seq - SLOT_SEQ_W'(1);
+
+      if (begin_valid) oldest_seq <= issue_seq;
+      else if (outcome_valid && outcome_tag.job == job && (running || state == JOB_STOP))
+        oldest_seq <= outcome_tag.seq + SLOT_SEQ_W'(1);
+
+      window_open <= (issue_seq - oldest_seq) < SLOT_SEQ_W'(SLOTS_IN_FLIGHT);
+    end
+  end
 
   // ===========================================================================
   // Bin word steps
@@ -330,20 +362,19 @@ module sbk_sched_job
       commit_carrier  <= '0;
       commit_rate     <= '0;
       fail_pending    <= 1'b0;
-      retry_open      <= 1'b0;
-      deferred_valid  <= 1'b0;
-      deferred_bin    <= '0;
       draining        <= 1'b0;
-      lift_pending    <= 1'b0;
       cover_whole     <= 1'b0;
       cover_bin       <= '0;
       kill_req        <= 1'b0;
       kill_whole      <= 1'b0;
       kill_bin        <= '0;
+      kill_cut        <= 1'b0;
+      kill_seq        <= '0;
       staged_kill     <= 1'b0;
       staged_whole    <= 1'b0;
       staged_bin      <= '0;
-      staged_lift     <= 1'b0;
+      staged_cut      <= 1'b0;
+      staged_seq      <= '0;
       end_status      <= STATUS_OK;
       end_fail_bin    <= '0;
       timer_running   <= 1'b0;
@@ -370,10 +401,7 @@ module sbk_sched_job
             commit_carrier  <= begin_desc.f0;
             commit_rate     <= begin_desc.r0;
             fail_pending    <= 1'b0;
-            retry_open      <= 1'b0;
-            deferred_valid  <= 1'b0;
             draining        <= 1'b0;
-            lift_pending    <= 1'b0;
             kill_req        <= 1'b0;
             end_status      <= STATUS_OK;
             end_fail_bin    <= '0;
@@ -400,9 +428,7 @@ module sbk_sched_job
             end
           end
 
-          // The waiting slot is killed and runs again later, and the peak
-          // unit's filter is lifted at once because none of its results
-          // exist yet.
+          // The waiting slot is killed and runs again later under its number
           if (preempt) begin
             settle        <= '0;
             issue_bin     <= preempt_bin;
@@ -411,15 +437,13 @@ module sbk_sched_job
             issue_safe    <= preempt_safe;
           end
 
-          if (draining && !kill_req && !staged_kill && !event_kill && !offer_pending &&
-              !lift_pending) begin
+          if (draining && !kill_req && !staged_kill && !event_kill && !offer_pending) begin
             draining <= 1'b0;
           end
 
           // bin outcome
           if (outcome_hit) begin
             if (outcome_commit) begin
-              retry_open <= 1'b0;
               if (!noise_committed) begin
                 noise_committed <= 1'b1;
               end else if (commit_bin == last_bin) begin
@@ -431,28 +455,20 @@ module sbk_sched_job
               end
             end else begin
               // Run the discarded slot again with the safe schedule
-              settle         <= '0;
-              deferred_valid <= 1'b0;
-              retry_open     <= 1'b1;
-              issue_safe     <= 1'b1;
-              issue_bin      <= commit_bin;
-              issue_carrier  <= commit_carrier;
-              issue_rate     <= commit_rate;
+              settle        <= '0;
+              issue_safe    <= 1'b1;
+              issue_bin     <= commit_bin;
+              issue_carrier <= commit_carrier;
+              issue_rate    <= commit_rate;
               if (!noise_committed) issue_noise <= 1'b1;
             end
           end
 
-          if (error_defer) begin
-            deferred_valid <= 1'b1;
-            if (!deferred_valid || error_tag.bin < deferred_bin) deferred_bin <= error_tag.bin;
-          end
-
           // read error on a bin
           if (error_hit && !error_noise) begin
-            deferred_valid <= 1'b0;
-            fail_pending   <= 1'b1;
-            end_status     <= STATUS_AXI_ERROR;
-            end_fail_bin   <= error_bin;
+            fail_pending <= 1'b1;
+            end_status   <= STATUS_AXI_ERROR;
+            end_fail_bin <= error_tag.bin;
           end
 
           // job finished
@@ -517,23 +533,19 @@ module sbk_sched_job
       if (event_kill) begin
         staged_whole <= event_whole;
         staged_bin   <= event_bin;
-        staged_lift  <= lift_only;
+        staged_cut   <= event_cut;
+        staged_seq   <= event_seq;
         draining     <= 1'b1;
         cover_whole  <= event_whole || (draining && cover_whole);
         cover_bin    <= (draining && cover_bin < event_bin) ? cover_bin : event_bin;
       end
       if (staged_kill) begin
-        kill_req     <= 1'b1;
-        kill_whole   <= merged_whole;
-        kill_bin     <= merged_bin;
-        lift_pending <= staged_lift;
-      end else if (kill_grant && lift_pending) begin
-        lift_pending <= 1'b0;
-        kill_req     <= 1'b1;
-        kill_whole   <= 1'b0;
-        kill_bin     <= LIFT_BIN;
+        kill_req   <= 1'b1;
+        kill_whole <= merged_whole;
+        kill_bin   <= merged_bin;
+        kill_cut   <= merged_cut;
+        kill_seq   <= merged_seq;
       end
-      if (event_kill && !lift_only) lift_pending <= 1'b0;
     end
   end
 
