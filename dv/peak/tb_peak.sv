@@ -254,7 +254,9 @@ module tb_peak;
     sbk_result_t items[$];
     bit          outcome;       // last item reports an outcome
     bit          commit;
-    bit          kill_after;    // discard, then kill later bins
+    bit          kill_after;    // kill the discarded slot and every later one
+    logic [SLOT_SEQ_W-1:0] kill_first;
+    logic [SLOT_SEQ_W-1:0] kill_last;
     bit          inserted[$];   // phase entered the list
   } segment_t;
 
@@ -268,6 +270,17 @@ module tb_peak;
   } job_t;
 
   logic [JOB_W-1:0] job_number[CTX];
+  logic [SLOT_SEQ_W-1:0] next_seq[CTX];
+
+  // Every slot of a context takes the next number, as the scheduler stamps it
+  function automatic logic [SLOT_SEQ_W-1:0] stamp(int ctx);
+    stamp = next_seq[ctx];
+    next_seq[ctx]++;
+  endfunction
+
+  function automatic void number_items(ref segment_t segment, input logic [SLOT_SEQ_W-1:0] seq);
+    foreach (segment.items[i]) segment.items[i].tag.seq = seq;
+  endfunction
 
   function automatic logic [31:0] random_float(logic [31:0] centre, logic [31:0] previous);
     int choice;
@@ -329,7 +342,10 @@ module tb_peak;
       segment.items = {r};
       segment.outcome = 1'b1;
       segment.commit = 1'b0;
-      segment.kill_after = 1'b0;
+      segment.kill_after = 1'b1;
+      segment.kill_first = stamp(ctx);
+      segment.kill_last = segment.kill_first;
+      number_items(segment, segment.kill_first);
       job.segments.push_back(segment);
       reference.retries++;
     end
@@ -346,6 +362,7 @@ module tb_peak;
     segment.outcome = 1'b1;
     segment.commit = 1'b1;
     segment.kill_after = 1'b0;
+    number_items(segment, stamp(ctx));
     job.segments.push_back(segment);
 
     // window of code phases, often across the wrap
@@ -419,10 +436,19 @@ module tb_peak;
         segment.items.push_back(r);
         segment.outcome = 1'b1;
         segment.commit = !saturated;
-        segment.kill_after = saturated && ($urandom_range(99) < kill_percent);
+        segment.kill_after = saturated;
+        segment.kill_first = stamp(ctx);
+        segment.kill_last = segment.kill_first;
+        number_items(segment, segment.kill_first);
         job.segments.push_back(segment);
-        // killed later bins still in flight
-        if (segment.kill_after) begin
+        // Killed later bins still in flight, before or after the kill. The
+        // kill goes out after the last segment that carries it.
+        if (saturated && $urandom_range(99) < kill_percent) begin
+          int discard;
+          bit kill_late;
+          discard = job.segments.size() - 1;
+          kill_late = $urandom_range(1);
+          if (kill_late) job.segments[discard].kill_after = 1'b0;
           for (int late = b + 1; late < bin_total && late <= b + 2; late++) begin
             if (late == b + 2 && $urandom_range(2) != 0) break;
             segment.items = {};
@@ -450,8 +476,17 @@ module tb_peak;
             segment.outcome = 1'b0;
             segment.commit = 1'b0;
             segment.kill_after = 1'b0;
+            number_items(segment, stamp(ctx));
+            job.segments[discard].kill_last = segment.items[0].tag.seq;
             job.segments.push_back(segment);
             stale_segments++;
+          end
+          if (kill_late) begin
+            segment = job.segments[job.segments.size() - 1];
+            segment.kill_after = 1'b1;
+            segment.kill_first = job.segments[discard].kill_first;
+            segment.kill_last = job.segments[discard].kill_last;
+            job.segments[job.segments.size() - 1] = segment;
           end
         end
       end
@@ -594,10 +629,13 @@ module tb_peak;
       tag = segment.items[segment.items.size() - 1].tag;
       results.valid <= 1'b0;
       while (outcomes_pending[tag.ctx] != 0) @(posedge clk);
-      tag.bin = tag.bin + 1'b1;
+      tag.bin = tag.noise ? '0 : tag.bin + 1'b1;
+      tag.noise = 1'b0;
+      tag.seq = segment.kill_first;
       kill.valid     <= 1'b1;
       kill.tag       <= tag;
       kill.whole_job <= 1'b0;
+      kill.last_seq  <= segment.kill_last;
       @(posedge clk);
       kill.valid     <= 1'b0;
       kills_sent++;
@@ -663,7 +701,9 @@ module tb_peak;
     kill.valid = 1'b0;
     kill.tag = '0;
     kill.whole_job = 1'b0;
+    kill.last_seq = '0;
     foreach (job_number[c]) job_number[c] = JOB_W'($urandom);
+    foreach (next_seq[c]) next_seq[c] = SLOT_SEQ_W'($urandom);
     foreach (outcomes_pending[c]) outcomes_pending[c] = 0;
 
     repeat (8) @(posedge clk);

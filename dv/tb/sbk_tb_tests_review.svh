@@ -119,9 +119,13 @@
       if (sbk_hub::slots[i].cycle <= from_cycle || sbk_hub::slots[i].cycle >= to_cycle
           || sbk_hub::slots[i].tag.ctx == 2'(ctx))
         continue;
+      // A rerun keeps the job, bin and noise flag and may take a new number
       again = 1'b0;
       for (int j = i + 1; j < sbk_hub::slots.size(); j++)
-        again |= (sbk_hub::slots[j].tag == sbk_hub::slots[i].tag);
+        again |= (sbk_hub::slots[j].tag.ctx == sbk_hub::slots[i].tag.ctx &&
+                  sbk_hub::slots[j].tag.job == sbk_hub::slots[i].tag.job &&
+                  sbk_hub::slots[j].tag.bin == sbk_hub::slots[i].tag.bin &&
+                  sbk_hub::slots[j].tag.noise == sbk_hub::slots[i].tag.noise);
       count += !again;
     end
     return count;
