@@ -29,6 +29,8 @@ module sbk_sched_checker
     input logic                                  kill_valid,
     input logic          [CTX_W-1:0]             kill_ctx,
     input logic          [JOB_W-1:0]             kill_job,
+    input logic                                  outcome_valid,
+    input sbk_tag_t                              outcome_tag,
     input logic                                  seq_busy,
     input logic                                  seq_waiting,
     input logic                                  load,
@@ -302,6 +304,59 @@ module sbk_sched_checker
     else $error("sbk_sched: context %0d holds %0d credits", c, credits[c]);
   end
 
+  // ===========================================================================
+  // Slot numbers
+  // ===========================================================================
+
+  // Numbers follow each other per context, and a preempted slot's number is
+  // taken again by the next slot. Counted from the job's last outcome, at
+  // most SLOTS_IN_FLIGHT numbers are stamped, so none wraps onto a slot that
+  // can still send a result.
+  logic [CTX-1:0][SLOT_SEQ_W-1:0] stamp_next;
+  logic [CTX-1:0][SLOT_SEQ_W-1:0] stamp_oldest;
+  logic [CTX-1:0]                 stamp_known;
+  logic                           slot_accept;
+  logic [CTX_W-1:0]               slot_ctx;
+
+  assign slot_accept = slot_valid && slot_ready;
+  assign slot_ctx    = slot_cmd.tag.ctx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_known <= '0;
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (start_fire && start_tag.ctx == CTX_W'(c)) stamp_known[c] <= 1'b0;
+        if (outcome_valid && outcome_tag.ctx == CTX_W'(c))
+          stamp_oldest[c] <= outcome_tag.seq + SLOT_SEQ_W'(1);
+      end
+      if (slot_accept) begin
+        stamp_next[slot_ctx] <= slot_cmd.tag.seq + SLOT_SEQ_W'(1);
+        if (!stamp_known[slot_ctx]) begin
+          stamp_known[slot_ctx]  <= 1'b1;
+          stamp_oldest[slot_ctx] <= slot_cmd.tag.seq;
+        end
+      end
+    end
+  end
+
+  assert_slot_window :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    slot_accept && stamp_known[slot_ctx] |->
+      SLOT_SEQ_W'(slot_cmd.tag.seq - stamp_oldest[slot_ctx]) < SLOT_SEQ_W'(SLOTS_IN_FLIGHT)
+  )
+  else $error("sbk_sched: context %0d stamps slot %0d past the window", slot_ctx, slot_cmd.tag.seq);
+
+  assert_slot_number :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    slot_accept && stamp_known[slot_ctx] |->
+      slot_cmd.tag.seq == stamp_next[slot_ctx] ||
+      slot_cmd.tag.seq == stamp_next[slot_ctx] - SLOT_SEQ_W'(1)
+  )
+  else $error("sbk_sched: context %0d slot number %0d out of order", slot_ctx, slot_cmd.tag.seq);
+
 endmodule
 
 bind sbk_sched sbk_sched_checker u_sched_checker (
@@ -329,6 +384,8 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .kill_valid   (kill.valid),
     .kill_ctx     (kill.tag.ctx),
     .kill_job     (kill.tag.job),
+    .outcome_valid(jobs.bin_valid),
+    .outcome_tag  (jobs.bin_tag),
     .seq_busy     (slots.busy),
     .seq_waiting  (slots.waiting),
     .load         (load),
