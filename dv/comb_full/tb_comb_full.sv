@@ -482,6 +482,7 @@ module tb_comb_full;
     kill.valid          = 1'b0;
     kill.tag            = '0;
     kill.whole_job      = 1'b0;
+    kill.last_seq       = '0;
     void'($value$plusargs("gap=%d", gap_percent));
     void'($value$plusargs("stall=%d", stall_percent));
 
@@ -497,18 +498,18 @@ module tb_comb_full;
     // its last frame while its results leave, and one killed as its header
     // is taken
     job = 0;
-    plan.push_back('{tag: '{ctx: 0, job: 1, bin: 0, noise: 0}, k: 1, blocks: 20, both: 0, kill_frame: -1, strong_frame: 19});
-    plan.push_back('{tag: '{ctx: 0, job: 1, bin: 1, noise: 0}, k: 1, blocks: 20, both: 1, kill_frame: -1, strong_frame: 30});
-    plan.push_back('{tag: '{ctx: 1, job: 2, bin: 0, noise: 0}, k: 2, blocks: 20, both: 0, kill_frame: -1, strong_frame: 17});
-    plan.push_back('{tag: '{ctx: 1, job: 2, bin: 1, noise: 0}, k: 2, blocks: 2, both: 0, kill_frame: -1, strong_frame: 0});
-    plan.push_back('{tag: '{ctx: 2, job: 3, bin: 0, noise: 0}, k: 1, blocks: 1, both: 0, kill_frame: -1, strong_frame: -1});
-    plan.push_back('{tag: '{ctx: 2, job: 3, bin: 1, noise: 0}, k: 1, blocks: 3, both: 1, kill_frame: 2, strong_frame: -1});
-    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 0, noise: 0}, k: 1, blocks: 3, both: 1, kill_frame: -1, strong_frame: 0});
-    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 1, noise: 0}, k: 2, blocks: 4, both: 0, kill_frame: -1, strong_frame: 2});
-    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 2, noise: 0}, k: 2, blocks: 4, both: 0, kill_frame: 3, strong_frame: -1});
-    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 2, noise: 0}, k: 1, blocks: 2, both: 0, kill_frame: -1, strong_frame: 1});
-    plan.push_back('{tag: '{ctx: 0, job: 5, bin: 0, noise: 0}, k: 1, blocks: 2, both: 1, kill_frame: KILL_AT_HEADER, strong_frame: -1});
-    plan.push_back('{tag: '{ctx: 0, job: 5, bin: 0, noise: 0}, k: 1, blocks: 2, both: 1, kill_frame: -1, strong_frame: -1});
+    plan.push_back('{tag: '{ctx: 0, job: 1, bin: 0, noise: 0, seq: 0}, k: 1, blocks: 20, both: 0, kill_frame: -1, strong_frame: 19});
+    plan.push_back('{tag: '{ctx: 0, job: 1, bin: 1, noise: 0, seq: 1}, k: 1, blocks: 20, both: 1, kill_frame: -1, strong_frame: 30});
+    plan.push_back('{tag: '{ctx: 1, job: 2, bin: 0, noise: 0, seq: 0}, k: 2, blocks: 20, both: 0, kill_frame: -1, strong_frame: 17});
+    plan.push_back('{tag: '{ctx: 1, job: 2, bin: 1, noise: 0, seq: 1}, k: 2, blocks: 2, both: 0, kill_frame: -1, strong_frame: 0});
+    plan.push_back('{tag: '{ctx: 2, job: 3, bin: 0, noise: 0, seq: 0}, k: 1, blocks: 1, both: 0, kill_frame: -1, strong_frame: -1});
+    plan.push_back('{tag: '{ctx: 2, job: 3, bin: 1, noise: 0, seq: 1}, k: 1, blocks: 3, both: 1, kill_frame: 2, strong_frame: -1});
+    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 0, noise: 0, seq: 0}, k: 1, blocks: 3, both: 1, kill_frame: -1, strong_frame: 0});
+    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 1, noise: 0, seq: 1}, k: 2, blocks: 4, both: 0, kill_frame: -1, strong_frame: 2});
+    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 2, noise: 0, seq: 2}, k: 2, blocks: 4, both: 0, kill_frame: 3, strong_frame: -1});
+    plan.push_back('{tag: '{ctx: 3, job: 4, bin: 2, noise: 0, seq: 3}, k: 1, blocks: 2, both: 0, kill_frame: -1, strong_frame: 1});
+    plan.push_back('{tag: '{ctx: 0, job: 5, bin: 0, noise: 0, seq: 2}, k: 1, blocks: 2, both: 1, kill_frame: KILL_AT_HEADER, strong_frame: -1});
+    plan.push_back('{tag: '{ctx: 0, job: 5, bin: 0, noise: 0, seq: 3}, k: 1, blocks: 2, both: 1, kill_frame: -1, strong_frame: -1});
     foreach (plan[b]) run_bin(plan[b]);
 
     repeat (20) @(posedge clk);

@@ -317,6 +317,7 @@ module tb_peak;
     job.tag = '0;
     job.tag.ctx = CTX_W'(ctx);
     job.tag.job = job_number[ctx];
+    job.tag.seq = next_seq[ctx];
     job_number[ctx]++;
 
     // threshold factor and noise mean
@@ -366,7 +367,7 @@ module tb_peak;
     job.segments.push_back(segment);
 
     // window of code phases, often across the wrap
-    bin_total = $urandom_range(10, 1);
+    bin_total = ($urandom_range(3) == 0) ? $urandom_range(40, 11) : $urandom_range(10, 1);
     window = $urandom_range(40, 3);
     case ($urandom_range(3))
       0: w0 = $urandom_range(3);

@@ -232,6 +232,7 @@ module sbk_peak
       .rst_n         (rst_n),
       .start_valid   (start_fire),
       .start_ctx     (jobs.start_tag.ctx),
+      .start_seq     (jobs.start_tag.seq),
       .kill_valid    (kill_live),
       .kill_ctx      (kill.tag.ctx),
       .kill_whole    (kill.whole_job),
@@ -499,7 +500,7 @@ module sbk_peak
 
   // Start and end name a job, never a bin
   logic unused_tags;
-  assign unused_tags = ^{jobs.start_tag.bin, jobs.start_tag.noise, jobs.start_tag.seq,
+  assign unused_tags = ^{jobs.start_tag.bin, jobs.start_tag.noise,
                          jobs.end_tag.bin, jobs.end_tag.noise, jobs.end_tag.seq};
 
   always_ff @(posedge clk) begin

@@ -8,9 +8,10 @@ module sbk_peak_filter
     input logic clk,
     input logic rst_n,
 
-    // job start of a context
-    input logic             start_valid,
-    input logic [CTX_W-1:0] start_ctx,
+    // job start of a context, with the job's first slot number
+    input logic                  start_valid,
+    input logic [     CTX_W-1:0] start_ctx,
+    input logic [SLOT_SEQ_W-1:0] start_seq,
 
     // kill of a running job
     input logic                  kill_valid,
@@ -30,7 +31,6 @@ module sbk_peak_filter
   localparam int NUMBERS = 1 << SLOT_SEQ_W;
 
   logic [CTX-1:0][   NUMBERS-1:0] dead;
-  logic [CTX-1:0]                 seen_valid;
   logic [CTX-1:0][SLOT_SEQ_W-1:0] seen_seq;
   logic [CTX-1:0]                 fence_valid;
   logic [CTX-1:0][SLOT_SEQ_W-1:0] fence_seq;
@@ -85,8 +85,11 @@ module sbk_peak_filter
   // ===========================================================================
 
   // A result shows that every older number has sent its last result, so the
-  // numbers from the last result seen up to this one are cleared before they
-  // are stamped again.
+  // numbers from the last result seen up to this one are cleared. A kill
+  // marks no number behind the last result seen, and a clear wins over a
+  // mark. Every marked number then lies between the last result and the
+  // newest slot, and is cleared before it is stamped again. A job start
+  // counts as a result of the number before the job's first slot.
   logic [CTX-1:0][NUMBERS-1:0] cut;
   logic [CTX-1:0][NUMBERS-1:0] passed;
 
@@ -94,8 +97,10 @@ module sbk_peak_filter
     for (int c = 0; c < CTX; c++) begin
       for (int n = 0; n < NUMBERS; n++) begin
         cut[c][n] = kill_q_valid && kill_q_ctx == CTX_W'(c) &&
-                    (kill_q_whole || seq_within(SLOT_SEQ_W'(n), kill_q_first, kill_q_last));
-        passed[c][n] = result_valid && result_ctx == CTX_W'(c) && seen_valid[c] &&
+                    (kill_q_whole ||
+                     (seq_within(SLOT_SEQ_W'(n), kill_q_first, kill_q_last) &&
+                      seq_within(SLOT_SEQ_W'(n), seen_seq[c], kill_q_last)));
+        passed[c][n] = result_valid && result_ctx == CTX_W'(c) &&
                        seq_within(SLOT_SEQ_W'(n), seen_seq[c], result_seq - SLOT_SEQ_W'(1));
       end
     end
@@ -104,18 +109,14 @@ module sbk_peak_filter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dead        <= '0;
-      seen_valid  <= '0;
       seen_seq    <= '0;
       fence_valid <= '0;
       fence_seq   <= '0;
     end else begin
       for (int c = 0; c < CTX; c++) begin
-        dead[c] <= (dead[c] & ~passed[c]) | cut[c];
+        dead[c] <= (dead[c] | cut[c]) & ~passed[c];
 
-        if (result_valid && result_ctx == CTX_W'(c)) begin
-          seen_valid[c] <= 1'b1;
-          seen_seq[c]   <= result_seq;
-        end
+        if (result_valid && result_ctx == CTX_W'(c)) seen_seq[c] <= result_seq;
 
         // The fence comes down at the kill that cuts the discarded number
         if (fence_valid[c]) begin
@@ -130,7 +131,7 @@ module sbk_peak_filter
 
         if (start_valid && start_ctx == CTX_W'(c)) begin
           dead[c]        <= '0;
-          seen_valid[c]  <= 1'b0;
+          seen_seq[c]    <= start_seq - SLOT_SEQ_W'(1);
           fence_valid[c] <= 1'b0;
         end
       end

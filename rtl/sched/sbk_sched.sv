@@ -351,6 +351,7 @@ module sbk_sched
     jobs.start_tag       = '0;
     jobs.start_tag.ctx   = begin_ctx;
     jobs.start_tag.job   = job_number[begin_ctx];
+    jobs.start_tag.seq   = job_issue_seq[begin_ctx];
     jobs.start_threshold = job_desc[begin_ctx].threshold;
   end
 
