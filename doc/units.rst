@@ -20,8 +20,8 @@ the contracts between units.
 
 Every stream uses valid and ready, and a transfer happens in a cycle with
 both high. A source holds its payload stable while valid is high and ready
-is low. Every stream carries the slot tag ``{ctx, job, bin, noise}`` of the
-work it belongs to.
+is low. Every stream carries the slot tag ``{ctx, job, bin, noise, seq}`` of
+the work it belongs to.
 
 RAMs are instances of ``sbk_ram_sp`` (single port) or ``sbk_ram_tp`` (one
 read and one write port). Both return read data two cycles after the read
@@ -45,6 +45,13 @@ job only while no slot waits, and any other command only while the
 sequencer is not busy, so an offered command is taken at the next slot
 boundary. Each command carries the bin's carrier word ``f0 + b df`` and
 rate word ``r0 + b dr``, formed by one addition per bin.
+
+The scheduler stamps every slot command with the context's next slot number
+``seq`` (``SLOT_SEQ_W = 4`` bits, counting modulo 16), and the number stays
+in the tag of every frame, bin header and result of the slot. A job start
+carries the number of the job's first slot. At most ``SLOTS_IN_FLIGHT = 8``
+slots of a job are stamped after its last bin outcome (the noise result or
+a bin end), and a slot that would exceed this waits.
 
 ``new_job`` is set on a bin command unless the last command taken was a bin
 of the same job that no kill has hit since. The sequencer then transforms
@@ -234,29 +241,60 @@ killed work that is still waiting at the pulse is withdrawn in the next
 cycle, which is the one exception to the hold rule of section 1, and a
 header that the combiner takes in the cycle of its own kill opens no bin.
 
-The peak unit keeps the last kill of each context as a filter for results
-still on their way, and drops every result of the context that the filter,
-or a kill pulse in the same or the previous cycle, names. The filter is
-cleared in three ways, so a slot that runs again under the same tag is
-never dropped:
+A kill also names the slots that it cuts by number, from ``tag.seq`` to
+``last_seq``, and the range is empty when ``last_seq`` is ``tag.seq - 1``.
+The range ends at the last number stamped for the context, because the
+engine issues nothing while its kill is pending. A context runs one job at
+a time and issues its bins in order, so every kill cuts a suffix of the
+slots issued so far, and the range holds exactly the issued work that the
+kill names by job and bin. The causes of a kill and the slots that each one
+cuts are listed below.
 
-* A job start of the context clears it, so a job number that comes round
-  again is never filtered by a kill of an older job.
-* A discarded bin or noise pass arms a rerun mark. The first result of the
-  context that passes the filter and carries the discarded bin (or is a
-  noise result, for a noise pass) clears the filter and the mark. That
-  result follows every result of the work that the discard's kill named,
-  because the rerun is issued only after the kill.
-* A kill with bin 255 names no work and only replaces the filter. The
-  scheduler sends one right after it kills a speculative bin for a
-  priority job, because that bin has produced no result and will run
-  again under the same tag. No other kill of the context comes between
-  the two. A kill of the context that is wanted before the bin-255 kill
-  has gone out takes its place, and the bin-255 kill is not sent.
+.. table:: Kill ranges
 
-A kill after a read error is not followed by a rerun of its bins, and its
-filter stays until one of the above clears it. A whole-job kill stays until
-the context's next job start.
+   ============================== =================== ========================
+   Cause                          First bin           Slots cut
+   ============================== =================== ========================
+   Discard of bin ``b``           ``b + 1``           Discarded slot to last
+   Discard of the noise pass      0                   Discarded slot to last
+   Read error on bin ``b``        ``b``               Failing slot to last
+   Command taken while the        Smallest bin of the Taken slot to last
+   context's kills drain          kills
+   Preempted bin ``b``            ``b``               None
+   Abort, timeout or noise-pass   ``whole_job``       Every slot of the job
+   read error
+   ============================== =================== ========================
+
+The peak unit keeps a map of the 16 slot numbers of each context and marks
+the numbers that a kill of the running job cuts. It drops a result whose
+number is marked, or is cut by a kill pulse in the same or the previous
+cycle, because a pulse reaches the map two cycles later. Results of a
+context reach the peak unit in issue order, so a result with number ``s``
+shows that every older number has sent its last result, and the numbers
+from the last result seen up to ``s`` are cleared. A kill marks no number
+behind the last result seen, and a clear wins over a mark in the same
+cycle. Every marked number therefore lies between the last result and the
+newest slot. Since the scheduler stamps at most 8 numbers past the last
+outcome, a number is cleared before it is stamped again, and a number never
+wraps onto a slot that can still send a result. A job start clears the
+context's map and counts as a result of the number before the job's first
+slot.
+
+A discard kills every later slot of the job, and the scheduler sends that
+kill after every discard, with a range that starts at the discarded slot.
+That slot has sent its last result, so the range is never empty. The peak
+unit drops every result of the context from the discard until a kill that
+cuts the discarded number arrives. A killed bin whose results reach the
+peak unit before the discard's kill is therefore dropped, and so is one
+whose results arrive after it.
+
+A preempted bin has sent no result, so its kill cuts no number, and the
+bin takes the same number when it runs again. It is the newest slot of its
+context and live, because preemption waits until the context's kills have
+drained. Any number of kills in any order leaves each result dropped
+exactly when a kill has cut its slot or a discard has come before it. No
+kill clears another, and no kill is sent only to change the peak unit's
+state.
 
 5. Combiner
 ===========
@@ -398,10 +436,11 @@ its next slot, its committed bins and its timeout, so the slots of up to
 four jobs alternate under the rules of the interface specification. One
 job begins at a time: its descriptor is read from the queue and the peak
 unit receives the job start. Bins commit in index order within a job. On
-a discard the engine kills the job's later bins, issues the discarded slot
-again with the safe schedule, and then the later bins. A command of the
-context that was offered before the kill and taken after it is killed
-again. After the last bin commits the engine ends the job.
+a discard the engine kills the job's later bins, even when none has been
+issued, issues the discarded slot again with the safe schedule, and then
+the later bins. A command of the context that was offered before the kill
+and taken after it is killed again. After the last bin commits the engine
+ends the job.
 
 The turn of deficit round robin stays with a context whose next slot is
 late only because its last bins are committing, its ended job waits for
@@ -414,10 +453,9 @@ later, is killed at once and gives back its credit. Priority slots leave
 the turn where it was, and the bin runs again with the context's next
 slot.
 
-An error on a later bin that arrives while the rerun of a discarded bin
-has not yet committed is held until the rerun commits, because the
-rerun's first result clears the peak unit's filter and would otherwise
-lift the error's kill too. An abort or timeout stops the engine's issue
+A read error on a bin is taken at once, also while the rerun of a
+discarded bin has not yet committed, because the error's kill cuts only
+slots issued after the rerun. An abort or timeout stops the engine's issue
 and requests a whole-job kill in the cycle in which it is taken. The
 engine keeps counting commits until the kill has been granted and no
 later outcome can arrive, and then requests the job end with the first

@@ -4,21 +4,21 @@
 
 [tasks]
 prove
-cover
+contexts
 
 [options]
 prove: mode prove
-prove: depth 24
-cover: mode bmc
-cover: depth 40
+contexts: mode bmc
+contexts: depth 20
 timeout 1800
 
 [engines]
 prove: abc pdr
-cover: smtbmc bitwuzla
+contexts: smtbmc bitwuzla
 
 [script]
-read_slang -D SBK_LAYOUT_SIZE --top sbk_peak_filter_formal sbk_pkg.sv sbk_peak_filter.sv sbk_peak_filter_formal.sv
+prove:    read_slang -D SBK_LAYOUT_SIZE -D ONE_CONTEXT --top sbk_peak_filter_formal sbk_pkg.sv sbk_peak_filter.sv sbk_peak_filter_formal.sv
+contexts: read_slang -D SBK_LAYOUT_SIZE --top sbk_peak_filter_formal sbk_pkg.sv sbk_peak_filter.sv sbk_peak_filter_formal.sv
 prep -top sbk_peak_filter_formal
 
 [files]

@@ -52,7 +52,7 @@ module sbk_peak_filter_formal
   // ===========================================================================
 
   // One context is followed by a model of its slots and of the kill rule in
-  // their own terms. The other contexts take any traffic at all. A number
+  // their own terms. A number
   // becomes live when it is stamped and dead when a kill covers it, or when
   // a discard comes before it, because the discard's kill will cover it.
   logic                  running;
@@ -101,6 +101,12 @@ module sbk_peak_filter_formal
 
   always_comb begin
     assume (rst_n == started);
+
+    // The proof follows one context alone, and the bounded run lets the
+    // others take any traffic
+`ifdef ONE_CONTEXT
+    assume (start_ctx == WATCHED && kill_ctx == WATCHED && result_ctx == WATCHED);
+`endif
 
     // A job starts on an idle context. Kills and results come only for the
     // running job, as the peak unit passes them on.

@@ -32,6 +32,7 @@ module sbk_sched_job_formal
   logic       [ JOB_W-1:0] job;
   logic                    issue_noise;
   logic       [ BIN_W-1:0] issue_bin;
+  logic  [SLOT_SEQ_W-1:0]  issue_seq;
   logic       [ NCO_W-1:0] issue_carrier;
   logic       [RATE_W-1:0] issue_rate;
   logic                    issue_safe;
@@ -39,6 +40,8 @@ module sbk_sched_job_formal
   logic                    kill_req;
   logic                    kill_whole;
   logic       [ BIN_W-1:0] kill_bin;
+  logic                    kill_cut;
+  logic  [SLOT_SEQ_W-1:0]  kill_seq;
   logic                    end_req;
   sbk_status_e             end_status;
   logic       [ BIN_W-1:0] end_fail_bin;
@@ -58,6 +61,7 @@ module sbk_sched_job_formal
       .job            (job),
       .issue_noise    (issue_noise),
       .issue_bin      (issue_bin),
+      .issue_seq      (issue_seq),
       .issue_carrier  (issue_carrier),
       .issue_rate     (issue_rate),
       .issue_safe     (issue_safe),
@@ -81,6 +85,8 @@ module sbk_sched_job_formal
       .kill_req       (kill_req),
       .kill_whole     (kill_whole),
       .kill_bin       (kill_bin),
+      .kill_cut       (kill_cut),
+      .kill_seq       (kill_seq),
       .kill_grant     (kill_grant),
       .end_req        (end_req),
       .end_status     (end_status),
@@ -221,6 +227,6 @@ module sbk_sched_job_formal
   end
 
   logic unused;
-  assign unused = ^{job, issue_safe};
+  assign unused = ^{job, issue_safe, issue_seq, kill_cut, kill_seq};
 
 endmodule
