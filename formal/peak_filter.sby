@@ -8,12 +8,13 @@ contexts
 
 [options]
 prove: mode prove
+prove: depth 8
 contexts: mode bmc
 contexts: depth 20
 timeout 1800
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 contexts: smtbmc bitwuzla
 
 [script]

@@ -161,7 +161,7 @@ module sbk_peak_filter_formal
       end
       if (unstamp) begin
         head <= head - SLOT_SEQ_W'(1);
-        stamped <= stamped - SLOT_SEQ_W'(1);
+        if (stamped != '1) stamped <= stamped - SLOT_SEQ_W'(1);
       end
 
       if (watched_kill) begin
@@ -210,6 +210,77 @@ module sbk_peak_filter_formal
   always_comb begin
     if (rst_n && watched_result) assert (stale == expect_stale);
   end
+
+`ifdef ONE_CONTEXT
+  // ===========================================================================
+  // Invariants for the induction
+  // ===========================================================================
+
+  // The filter's state is tied to the model, so that an unreachable state
+  // cannot start a counterexample. A kill reaches the filter's map a cycle
+  // after the model, and the filter drops everything behind a discard
+  // through its fence where the model marks the numbers.
+  logic [   NUMBERS-1:0] design_dead;
+  logic [SLOT_SEQ_W-1:0] design_seen;
+  logic                  design_fence;
+  logic [SLOT_SEQ_W-1:0] design_fence_seq;
+  logic                  pending;
+  logic                  pending_whole;
+  logic [SLOT_SEQ_W-1:0] pending_first;
+  logic [SLOT_SEQ_W-1:0] pending_last;
+  logic                  pending_empty;
+
+  assign design_dead      = u_filter.dead[WATCHED];
+  assign design_seen      = u_filter.seen_seq[WATCHED];
+  assign design_fence     = u_filter.fence_valid[WATCHED];
+  assign design_fence_seq = u_filter.fence_seq[WATCHED];
+  assign pending          = u_filter.kill_q_valid;
+  assign pending_whole    = u_filter.kill_q_whole;
+  assign pending_first    = u_filter.kill_q_first;
+  assign pending_last     = u_filter.kill_q_last;
+  assign pending_empty    = pending_last == pending_first - SLOT_SEQ_W'(1);
+
+  function automatic logic in_window(input logic [SLOT_SEQ_W-1:0] value);
+    return SLOT_SEQ_W'(value - low) <= SLOT_SEQ_W'(head - SLOT_SEQ_W'(1) - low);
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      assert (design_seen == low);
+      assert (!pending || running);
+      if (running) begin
+        assert (head != low && SLOT_SEQ_W'(head - low) <= SLOT_SEQ_W'(SLOTS_IN_FLIGHT + 1));
+        assert (stamped == '1 || SLOT_SEQ_W'(head - first) == stamped);
+        if (fence)
+          assert (design_fence && design_fence_seq == fence_seq && !whole &&
+                  inside_range(low, fence_seq, head - SLOT_SEQ_W'(1)) &&
+                  (low != fence_seq || closed));
+        if (design_fence && !fence)
+          assert (pending && (pending_whole ||
+                              (!pending_empty &&
+                               inside_range(design_fence_seq, pending_first, pending_last))));
+        if (!whole) assert (!(pending && pending_whole));
+        if (pending && !pending_whole && !pending_empty) assert (in_window(pending_last));
+        for (int n = 0; n < NUMBERS; n++) begin
+          logic pending_cut;
+          logic behind_fence;
+          pending_cut = pending && (pending_whole ||
+                        (!pending_empty && inside_range(SLOT_SEQ_W'(n), pending_first, pending_last) &&
+                         inside_range(SLOT_SEQ_W'(n), design_seen, pending_last)));
+          behind_fence = design_fence && SLOT_SEQ_W'(n) != design_fence_seq &&
+                         inside_range(SLOT_SEQ_W'(n), design_fence_seq, head - SLOT_SEQ_W'(1));
+          if (whole) begin
+            if (in_window(SLOT_SEQ_W'(n))) assert (design_dead[n] || pending_cut);
+          end else if (in_window(SLOT_SEQ_W'(n))) begin
+            assert (dead[n] == (design_dead[n] || pending_cut || behind_fence));
+          end else begin
+            assert (!design_dead[n]);
+          end
+        end
+      end
+    end
+  end
+`endif
 
   logic unused;
   assign unused = ^first;
