@@ -287,3 +287,83 @@ speculative bin, abort with a full ring, the timeout bound, the 16-bit ring
 counters, RING_ERROR reporting each job once, a core reset in a ring write,
 the bank layout and write-back spacing of the full-code-space sums, their
 36-bit bound over 40 terms, and the cost of a full-code-space bin.
+
+5. Findings on the Slot-Numbered Kill
+=====================================
+
+Kills were changed to name slots by number, and the peak unit's filter of
+the last kill to a map of cut numbers per context. The change was worked
+through the cases below by its designer and checked by the kill filter
+proof. A review by a reviewer who took no part in it has not yet been made.
+
+.. list-table:: Findings on the slot-numbered kill
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R4-1
+     - Results of bin ``b + 1`` reach the peak unit after bin ``b`` is
+       discarded and before the discard's kill, so the last result seen
+       moves past the discarded number. The kill then marks that number,
+       no later result clears it, and the slot that takes the number 16
+       slots later loses every result, so the job hangs.
+     - High
+     - A kill marks no number behind the last result seen, and a clear
+       wins over a mark in the same cycle.
+     - ``formal_peak_filter_prove``, ``peak_s1``, ``peak_s2`` (jobs of up
+       to 40 bins)
+   * - R4-2
+     - A bin end of a killed bin reaches the peak unit in the few cycles
+       between the discard before it and the discard's kill, and its peaks
+       are committed. This rested on a bin lasting longer than those
+       cycles.
+     - High
+     - The peak unit drops every result of the context from a discard
+       until a kill that cuts the discarded number.
+     - ``formal_peak_filter_prove``, ``peak_s1``, ``peak_s2``
+   * - R4-3
+     - A discard with no later bin issued sends no kill, so the peak unit
+       would drop the rerun's results for good.
+     - High
+     - The engine sends a kill after every discard, with a range that
+       starts at the discarded slot and is never empty.
+     - ``peak_s1``, ``top_ax_overflow_retry``, ``top_ax_retry_order``
+   * - R4-4
+     - A slot cut by a kill is preempted and gives its number back, and
+       the rerun takes the marked number.
+     - High
+     - None needed. A preemption waits until the context's kills have
+       drained, and the sequencer has dropped a killed waiting slot by
+       then, so a preempted slot is never cut.
+     - The proof assumes it, and no checker asserts it yet
+   * - R4-5
+     - A read error of a slot killed by a discard names the killed number,
+       and its kill would cut the rerun of the discarded bin.
+     - Medium
+     - None needed. The ingest reports no error of a read killed at the
+       pulse, and the engine takes no error on a bin at or above its issue
+       pointer, which the discard has moved back.
+     - ``top_ax_axi_error``, ``top_ax_isolation_axi_error`` (no directed
+       case yet)
+   * - R4-6
+     - A context with 8 slots stamped past its last outcome waits for an
+       outcome, and would wait for good if all of them were killed.
+     - Medium
+     - None needed. A discard's outcome leaves room for the rerun, a
+       preempted slot gives its number back, and a read error or a stop
+       ends the job, whose next start opens the window again.
+     - ``sbk_sched_checker`` window assertion in every top-level test
+
+The cases also checked and found sound were two kills of a context that
+meet in the engine, where the older first number wins and the bins and
+whole-job flags merge as before, a priority kill at any offset after a
+discard, which cuts no number and leaves the discard's fence in place, a
+second discard while a rerun is in flight, an abort and a read error while
+a rerun is in flight, wrapping of the slot number within a job of 255
+bins, and a reset in mid-job. The bin-255 kill that cleared the filter,
+the peak unit's rerun mark and the scheduler's rule that held a read error
+until a rerun committed existed only for the old filter, and were removed.

@@ -551,6 +551,13 @@ table.
    formal_sched_job_issue         A slot is offered only with no kill pending  Bounded, 24 cycles
                                   and within the job's bins, and the last-bin
                                   flag names the last bin
+   formal_peak_filter_prove       The peak unit's kill filter drops a result   Full proof,
+                                  of one context exactly when a kill has cut   k-induction depth 8
+                                  its slot or a discard came before it, for
+                                  any kills, discards, preemptions, job
+                                  starts and number wraps
+   formal_peak_filter_contexts    The same with the other three contexts       Bounded, 12 cycles
+                                  taking any traffic
    ============================== ============================================ ======================
 
 The FIFO proof assumes one reset of both domains at power-on. The AXI
@@ -559,7 +566,22 @@ counts from 1 to 4,095. The job engine proofs take the engine alone, with
 an environment that takes offered commands at any later cycle, reports
 live work in order once and drops killed work at the grant. The scheduler
 queue has no proof, and its bound checker covers the same properties in
-simulation, together with the engine's end condition. The FIFO and peak-list
+simulation, together with the engine's end condition.
+
+The kill filter proof takes ``sbk_peak_filter`` alone with a model of one
+context's slots. The model stamps numbers at most ``SLOTS_IN_FLIGHT``
+ahead of the last result, gives a preempted number back, sends results in
+issue order from stamped numbers, and marks a number dead when a kill cuts
+it or a discard comes before it. Kills cut from any stamped number of the
+job to the newest one, or nothing, or the whole job. Invariants tie the
+filter's map, fence and pending kill to the model, so the induction closes
+at depth 8. The contexts task is bounded because the solver runs out of
+time past about 16 cycles with four contexts of free traffic, and the
+filter's contexts share no state. That the peak unit passes a result on to
+its lists, sums and records only when the filter lets it through is
+asserted in ``sbk_peak_checker`` in every test, together with the same
+rule on unwrapped numbers and the slot window. ``sbk_sched_checker``
+asserts the stamping window. The FIFO and peak-list
 properties are also concurrent assertions in ``sbk_async_fifo_checker`` and
 ``sbk_peak_list_checker``. The AXI reader's burst count and beat count are
 asserted in ``sbk_ingest_checker``, and its slot and order invariants are

@@ -10,7 +10,7 @@ contexts
 prove: mode prove
 prove: depth 8
 contexts: mode bmc
-contexts: depth 20
+contexts: depth 12
 timeout 1800
 
 [engines]

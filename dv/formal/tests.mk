@@ -1,5 +1,5 @@
 # =============================================================================
-# tests.mk : SymbiYosys proofs of ingest, peak list, FIFO and job engine
+# tests.mk : formal proofs of ingest, peak unit, FIFO and scheduler
 # =============================================================================
 
 # Every task runs as its own test, so they share the cores with the
@@ -42,3 +42,10 @@ $(call formal_test,ingest_ax,reach)
 
 $(call formal_test,sched_job,end)
 $(call formal_test,sched_job,issue)
+
+# =============================================================================
+# Peak unit kill filter, one context unbounded, four contexts to 12 cycles
+# =============================================================================
+
+$(call formal_test,peak_filter,prove)
+$(call formal_test,peak_filter,contexts)

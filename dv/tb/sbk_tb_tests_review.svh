@@ -253,8 +253,9 @@
   // Job number wrapping past an aborted tag
   // ===========================================================================
 
-  // The abort leaves its kill in the peak unit's filter. The context then
-  // runs 257 one-bin jobs, so its job number comes round to the aborted one.
+  // The abort marks every slot of its job dead in the peak unit. The context
+  // then runs 257 one-bin jobs, so its job number comes round to the aborted
+  // one.
   task automatic test_retry_tag_reuse();
     sbk_job          victim;
     longint unsigned aborted;
