@@ -339,7 +339,7 @@ proof. A review by a reviewer who took no part in it has not yet been made.
      - None needed. A preemption waits until the context's kills have
        drained, and the sequencer has dropped a killed waiting slot by
        then, so a preempted slot is never cut.
-     - The proof assumes it, and no checker asserts it yet
+     - ``sbk_sched_checker`` reuse assertion in every top-level test
    * - R4-5
      - A read error of a slot killed by a discard names the killed number,
        and its kill would cut the rerun of the discarded bin.

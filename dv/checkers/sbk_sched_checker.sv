@@ -29,6 +29,9 @@ module sbk_sched_checker
     input logic                                  kill_valid,
     input logic          [CTX_W-1:0]             kill_ctx,
     input logic          [JOB_W-1:0]             kill_job,
+    input logic                                  kill_whole,
+    input logic          [SLOT_SEQ_W-1:0]        kill_first,
+    input logic          [SLOT_SEQ_W-1:0]        kill_last,
     input logic                                  outcome_valid,
     input sbk_tag_t                              outcome_tag,
     input logic                                  seq_busy,
@@ -315,6 +318,7 @@ module sbk_sched_checker
   logic [CTX-1:0][SLOT_SEQ_W-1:0] stamp_next;
   logic [CTX-1:0][SLOT_SEQ_W-1:0] stamp_oldest;
   logic [CTX-1:0]                 stamp_known;
+  logic [CTX-1:0]                 newest_cut;
   logic                           slot_accept;
   logic [CTX_W-1:0]               slot_ctx;
 
@@ -324,13 +328,19 @@ module sbk_sched_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stamp_known <= '0;
+      newest_cut  <= '0;
     end else begin
       for (int c = 0; c < CTX; c++) begin
         if (start_fire && start_tag.ctx == CTX_W'(c)) stamp_known[c] <= 1'b0;
         if (outcome_valid && outcome_tag.ctx == CTX_W'(c))
           stamp_oldest[c] <= outcome_tag.seq + SLOT_SEQ_W'(1);
       end
+      // a kill that cuts the newest number
+      if (kill_valid && (kill_whole || seq_within(stamp_next[kill_ctx] - SLOT_SEQ_W'(1),
+                                                  kill_first, kill_last)))
+        newest_cut[kill_ctx] <= 1'b1;
       if (slot_accept) begin
+        newest_cut[slot_ctx] <= 1'b0;
         stamp_next[slot_ctx] <= slot_cmd.tag.seq + SLOT_SEQ_W'(1);
         if (!stamp_known[slot_ctx]) begin
           stamp_known[slot_ctx]  <= 1'b1;
@@ -356,6 +366,16 @@ module sbk_sched_checker
       slot_cmd.tag.seq == stamp_next[slot_ctx] - SLOT_SEQ_W'(1)
   )
   else $error("sbk_sched: context %0d slot number %0d out of order", slot_ctx, slot_cmd.tag.seq);
+
+  // A number is given back only by a preempted slot, which no kill has cut
+  assert_slot_reuse :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    slot_accept && stamp_known[slot_ctx] &&
+      slot_cmd.tag.seq == stamp_next[slot_ctx] - SLOT_SEQ_W'(1) |-> !newest_cut[slot_ctx]
+  )
+  else $error("sbk_sched: context %0d stamps slot %0d again after a kill cut it", slot_ctx,
+              slot_cmd.tag.seq);
 
 endmodule
 
@@ -384,6 +404,9 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .kill_valid   (kill.valid),
     .kill_ctx     (kill.tag.ctx),
     .kill_job     (kill.tag.job),
+    .kill_whole   (kill.whole_job),
+    .kill_first   (kill.tag.seq),
+    .kill_last    (kill.last_seq),
     .outcome_valid(jobs.bin_valid),
     .outcome_tag  (jobs.bin_tag),
     .seq_busy     (slots.busy),
