@@ -5,36 +5,36 @@
 module sbk_peak_checker
   import sbk_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    result_valid,
-    input logic                    result_ready,
-    input sbk_result_t             result,
-    input logic                    start_valid,
-    input logic                    start_ready,
-    input sbk_tag_t                start_tag,
-    input logic                    bin_valid,
-    input sbk_tag_t                bin_tag,
-    input logic                    bin_commit,
-    input logic                    end_valid,
-    input logic                    end_ready,
-    input sbk_tag_t                end_tag,
-    input sbk_status_e             end_status,
-    input logic                    record_valid,
-    input logic                    record_ready,
-    input sbk_record_t             record,
-    input logic                    done_valid,
-    input logic        [CTX_W-1:0] done_ctx,
-    input logic                    kill_valid,
-    input sbk_tag_t                kill_tag,
-    input logic                    kill_whole,
-    input logic   [SLOT_SEQ_W-1:0] kill_last,
-    input logic                    s2_valid,
-    input sbk_result_t             s2_item,
-    input logic                    live,
-    input logic                    live_phase,
-    input logic                    live_end,
-    input logic                    live_noise
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         result_valid,
+    input logic                         result_ready,
+    input sbk_result_t                  result,
+    input logic                         start_valid,
+    input logic                         start_ready,
+    input sbk_tag_t                     start_tag,
+    input logic                         bin_valid,
+    input sbk_tag_t                     bin_tag,
+    input logic                         bin_commit,
+    input logic                         end_valid,
+    input logic                         end_ready,
+    input sbk_tag_t                     end_tag,
+    input sbk_status_e                  end_status,
+    input logic                         record_valid,
+    input logic                         record_ready,
+    input sbk_record_t                  record,
+    input logic                         done_valid,
+    input logic        [     CTX_W-1:0] done_ctx,
+    input logic                         kill_valid,
+    input sbk_tag_t                     kill_tag,
+    input logic                         kill_whole,
+    input logic        [SLOT_SEQ_W-1:0] kill_last,
+    input logic                         s2_valid,
+    input sbk_result_t                  s2_item,
+    input logic                         live,
+    input logic                         live_phase,
+    input logic                         live_end,
+    input logic                         live_noise
 );
 
   logic start_fire;
@@ -215,16 +215,16 @@ module sbk_peak_checker
   localparam int NUMBERS = 1 << SLOT_SEQ_W;
   localparam int BEHIND = 4;
 
-  logic [CTX-1:0]                        anchor_valid;
-  logic [CTX-1:0][SLOT_SEQ_W-1:0]        anchor_seq;
-  int                                    anchor_abs      [CTX];
-  logic [CTX-1:0]                        result_seen;
-  logic [CTX-1:0]                        whole_killed;
-  logic [CTX-1:0][    RANGES-1:0]        range_valid;
-  int                                    range_first     [CTX][RANGES];
-  int                                    range_last      [CTX][RANGES];
-  logic [CTX-1:0]                        fenced;
-  int                                    fence_abs       [CTX];
+  logic [CTX-1:0]                 anchor_valid;
+  logic [CTX-1:0][SLOT_SEQ_W-1:0] anchor_seq;
+  int                             anchor_abs   [CTX];
+  logic [CTX-1:0]                 result_seen;
+  logic [CTX-1:0]                 whole_killed;
+  logic [CTX-1:0][    RANGES-1:0] range_valid;
+  int                             range_first  [CTX] [RANGES];
+  int                             range_last   [CTX] [RANGES];
+  logic [CTX-1:0]                 fenced;
+  int                             fence_abs    [CTX];
 
   function automatic int unwrap(input int ctx, input logic [SLOT_SEQ_W-1:0] value);
     int distance;
@@ -255,10 +255,10 @@ module sbk_peak_checker
     kill_last_abs  = unwrap(kill_ctx, kill_last);
     kill_first_abs = kill_last_abs - range_size(kill_tag.seq, kill_last) + 1;
 
-    s2_ctx       = s2_item.tag.ctx;
-    s2_abs       = unwrap(s2_ctx, s2_item.tag.seq);
-    s2_current   = s2_valid && running[s2_ctx] && job[s2_ctx] == s2_item.tag.job;
-    expect_stale = !s2_current || whole_killed[s2_ctx] || fenced[s2_ctx];
+    s2_ctx         = s2_item.tag.ctx;
+    s2_abs         = unwrap(s2_ctx, s2_item.tag.seq);
+    s2_current     = s2_valid && running[s2_ctx] && job[s2_ctx] == s2_item.tag.job;
+    expect_stale   = !s2_current || whole_killed[s2_ctx] || fenced[s2_ctx];
     for (int r = 0; r < RANGES; r++) begin
       if (range_valid[s2_ctx][r] && s2_abs >= range_first[s2_ctx][r] &&
           s2_abs <= range_last[s2_ctx][r])
@@ -325,8 +325,8 @@ module sbk_peak_checker
         result_seen[s2_ctx]  <= 1'b1;
         // ranges wholly behind the result are finished
         for (int r = 0; r < RANGES; r++)
-          if (range_valid[s2_ctx][r] && range_last[s2_ctx][r] < s2_abs - 1)
-            range_valid[s2_ctx][r] <= 1'b0;
+        if (range_valid[s2_ctx][r] && range_last[s2_ctx][r] < s2_abs - 1)
+          range_valid[s2_ctx][r] <= 1'b0;
         if (s2_discard) begin
           fenced[s2_ctx]    <= 1'b1;
           fence_abs[s2_ctx] <= s2_abs;
@@ -351,13 +351,23 @@ module sbk_peak_checker
     @(posedge clk) disable iff (!rst_n)
     s2_valid && expect_stale |-> !live && !live_phase && !live_end && !live_noise
   )
-  else $error("sbk_peak: killed result of ctx %0d job %0d slot %0d counted", s2_ctx,
-              s2_item.tag.job, s2_item.tag.seq);
+  else
+    $error(
+        "sbk_peak: killed result of ctx %0d job %0d slot %0d counted",
+        s2_ctx,
+        s2_item.tag.job,
+        s2_item.tag.seq
+    );
 
   assert_live_counted :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid && !expect_stale |-> live)
-  else $error("sbk_peak: live result of ctx %0d job %0d slot %0d dropped", s2_ctx,
-              s2_item.tag.job, s2_item.tag.seq);
+  else
+    $error(
+        "sbk_peak: live result of ctx %0d job %0d slot %0d dropped",
+        s2_ctx,
+        s2_item.tag.job,
+        s2_item.tag.seq
+    );
 
   // Results come in issue order and at most SLOTS_IN_FLIGHT numbers ahead of
   // the last one, so no number wraps onto one still in flight
@@ -370,16 +380,18 @@ module sbk_peak_checker
   else $error("sbk_peak: ctx %0d slot %0d outside the window", s2_ctx, s2_item.tag.seq);
 
   assert_kill_window :
-  assert property (
-    @(posedge clk) disable iff (!rst_n)
-    kill_current && !kill_whole |->
-      range_size(kill_tag.seq, kill_last) <= SLOTS_IN_FLIGHT + 1 &&
-      (!result_seen[kill_ctx] ||
-       (kill_last_abs >= anchor_abs[kill_ctx] &&
-        kill_last_abs <= anchor_abs[kill_ctx] + SLOTS_IN_FLIGHT))
-  )
-  else $error("sbk_peak: kill of ctx %0d slots %0d to %0d outside the window", kill_ctx,
-              kill_tag.seq, kill_last);
+  assert property (@(posedge clk) disable iff (!rst_n) kill_current && !kill_whole |-> range_size(
+      kill_tag.seq, kill_last
+  ) <= SLOTS_IN_FLIGHT + 1 &&
+      (!result_seen[kill_ctx] || (kill_last_abs >= anchor_abs[kill_ctx] &&
+                                  kill_last_abs <= anchor_abs[kill_ctx] + SLOTS_IN_FLIGHT)))
+  else
+    $error(
+        "sbk_peak: kill of ctx %0d slots %0d to %0d outside the window",
+        kill_ctx,
+        kill_tag.seq,
+        kill_last
+    );
 
 endmodule
 

@@ -5,48 +5,48 @@
 module sbk_sched_checker
   import sbk_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  submit_valid,
-    input logic          [CTX_W-1:0]             submit_ctx,
-    input logic                                  submit_done,
-    input sbk_submit_e                           submit_status,
-    input logic          [JOB_W-1:0]             submit_job,
-    input logic          [  CTX-1:0][       2:0] queued,
-    input logic          [  CTX-1:0]             active,
-    input logic                                  slot_valid,
-    input logic                                  slot_ready,
-    input sbk_slot_cmd_t                         slot_cmd,
-    input logic                                  start_valid,
-    input logic                                  start_ready,
-    input sbk_tag_t                              start_tag,
-    input logic                                  end_valid,
-    input logic                                  end_ready,
-    input sbk_tag_t                              end_tag,
-    input sbk_status_e                           end_status,
-    input logic                                  done_valid,
-    input logic          [CTX_W-1:0]             done_ctx,
-    input logic                                  kill_valid,
-    input logic          [CTX_W-1:0]             kill_ctx,
-    input logic          [JOB_W-1:0]             kill_job,
-    input logic                                  kill_whole,
-    input logic          [SLOT_SEQ_W-1:0]        kill_first,
-    input logic          [SLOT_SEQ_W-1:0]        kill_last,
-    input logic                                  outcome_valid,
-    input sbk_tag_t                              outcome_tag,
-    input logic                                  seq_busy,
-    input logic                                  seq_waiting,
-    input logic                                  load,
-    input logic          [CTX_W-1:0]             pick,
-    input logic          [  CTX-1:0]             eligible,
-    input sbk_ctx_cfg_t  [  CTX-1:0]             cfg,
-    input logic          [  CTX-1:0][WEIGHT_W:0] credits,
-    input logic          [  CTX-1:0]             engine_end,
-    input logic          [  CTX-1:0]             engine_kill,
-    input logic          [  CTX-1:0]             engine_offer,
-    input logic                                  begin_busy,
-    input logic          [CTX_W-1:0]             begin_ctx,
-    input logic          [  CTX-1:0]             beginning
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       submit_valid,
+    input logic          [     CTX_W-1:0]             submit_ctx,
+    input logic                                       submit_done,
+    input sbk_submit_e                                submit_status,
+    input logic          [     JOB_W-1:0]             submit_job,
+    input logic          [       CTX-1:0][       2:0] queued,
+    input logic          [       CTX-1:0]             active,
+    input logic                                       slot_valid,
+    input logic                                       slot_ready,
+    input sbk_slot_cmd_t                              slot_cmd,
+    input logic                                       start_valid,
+    input logic                                       start_ready,
+    input sbk_tag_t                                   start_tag,
+    input logic                                       end_valid,
+    input logic                                       end_ready,
+    input sbk_tag_t                                   end_tag,
+    input sbk_status_e                                end_status,
+    input logic                                       done_valid,
+    input logic          [     CTX_W-1:0]             done_ctx,
+    input logic                                       kill_valid,
+    input logic          [     CTX_W-1:0]             kill_ctx,
+    input logic          [     JOB_W-1:0]             kill_job,
+    input logic                                       kill_whole,
+    input logic          [SLOT_SEQ_W-1:0]             kill_first,
+    input logic          [SLOT_SEQ_W-1:0]             kill_last,
+    input logic                                       outcome_valid,
+    input sbk_tag_t                                   outcome_tag,
+    input logic                                       seq_busy,
+    input logic                                       seq_waiting,
+    input logic                                       load,
+    input logic          [     CTX_W-1:0]             pick,
+    input logic          [       CTX-1:0]             eligible,
+    input sbk_ctx_cfg_t  [       CTX-1:0]             cfg,
+    input logic          [       CTX-1:0][WEIGHT_W:0] credits,
+    input logic          [       CTX-1:0]             engine_end,
+    input logic          [       CTX-1:0]             engine_kill,
+    input logic          [       CTX-1:0]             engine_offer,
+    input logic                                       begin_busy,
+    input logic          [     CTX_W-1:0]             begin_ctx,
+    input logic          [       CTX-1:0]             beginning
 );
 
   logic start_fire;
@@ -315,12 +315,12 @@ module sbk_sched_checker
   // taken again by the next slot. Counted from the job's last outcome, at
   // most SLOTS_IN_FLIGHT numbers are stamped, so none wraps onto a slot that
   // can still send a result.
-  logic [CTX-1:0][SLOT_SEQ_W-1:0] stamp_next;
-  logic [CTX-1:0][SLOT_SEQ_W-1:0] stamp_oldest;
-  logic [CTX-1:0]                 stamp_known;
-  logic [CTX-1:0]                 newest_cut;
-  logic                           slot_accept;
-  logic [CTX_W-1:0]               slot_ctx;
+  logic [  CTX-1:0][SLOT_SEQ_W-1:0] stamp_next;
+  logic [  CTX-1:0][SLOT_SEQ_W-1:0] stamp_oldest;
+  logic [  CTX-1:0]                 stamp_known;
+  logic [  CTX-1:0]                 newest_cut;
+  logic                             slot_accept;
+  logic [CTX_W-1:0]                 slot_ctx;
 
   assign slot_accept = slot_valid && slot_ready;
   assign slot_ctx    = slot_cmd.tag.ctx;
@@ -336,8 +336,9 @@ module sbk_sched_checker
           stamp_oldest[c] <= outcome_tag.seq + SLOT_SEQ_W'(1);
       end
       // a kill that cuts the newest number
-      if (kill_valid && (kill_whole || seq_within(stamp_next[kill_ctx] - SLOT_SEQ_W'(1),
-                                                  kill_first, kill_last)))
+      if (kill_valid && (kill_whole || seq_within(
+              stamp_next[kill_ctx] - SLOT_SEQ_W'(1), kill_first, kill_last
+          )))
         newest_cut[kill_ctx] <= 1'b1;
       if (slot_accept) begin
         newest_cut[slot_ctx] <= 1'b0;
@@ -374,8 +375,12 @@ module sbk_sched_checker
     slot_accept && stamp_known[slot_ctx] &&
       slot_cmd.tag.seq == stamp_next[slot_ctx] - SLOT_SEQ_W'(1) |-> !newest_cut[slot_ctx]
   )
-  else $error("sbk_sched: context %0d stamps slot %0d again after a kill cut it", slot_ctx,
-              slot_cmd.tag.seq);
+  else
+    $error(
+        "sbk_sched: context %0d stamps slot %0d again after a kill cut it",
+        slot_ctx,
+        slot_cmd.tag.seq
+    );
 
 endmodule
 

@@ -38,27 +38,27 @@ module sbk_peak
   // Per-context state
   // ===========================================================================
 
-  sbk_peak_t [CTX-1:0][   PEAKS-1:0] staged_list;
-  logic      [CTX-1:0][   PEAKS-1:0] staged_valid;
-  logic      [CTX-1:0][ COUNT_W-1:0] staged_above;
-  sbk_peak_t [CTX-1:0][   PEAKS-1:0] kept_list;
-  logic      [CTX-1:0][   PEAKS-1:0] kept_valid;
-  logic      [CTX-1:0][ COUNT_W-1:0] kept_above;
+  sbk_peak_t [CTX-1:0][     PEAKS-1:0] staged_list;
+  logic      [CTX-1:0][     PEAKS-1:0] staged_valid;
+  logic      [CTX-1:0][   COUNT_W-1:0] staged_above;
+  sbk_peak_t [CTX-1:0][     PEAKS-1:0] kept_list;
+  logic      [CTX-1:0][     PEAKS-1:0] kept_valid;
+  logic      [CTX-1:0][   COUNT_W-1:0] kept_above;
 
-  logic      [CTX-1:0][ COUNT_W-1:0] hypotheses;
-  logic      [CTX-1:0][ COUNT_W-1:0] accesses;
-  logic      [CTX-1:0][   BIN_W-1:0] bins_done;
-  logic      [CTX-1:0][ RETRY_W-1:0] retries;
-  sbk_stat_t [CTX-1:0]               noise_mean;
-  sbk_stat_t [CTX-1:0]               threshold;
-  logic      [CTX-1:0][THRESH_W-1:0] factor;
-  logic      [CTX-1:0][   JOB_W-1:0] job;
-  logic      [CTX-1:0]               running;
+  logic      [CTX-1:0][   COUNT_W-1:0] hypotheses;
+  logic      [CTX-1:0][   COUNT_W-1:0] accesses;
+  logic      [CTX-1:0][     BIN_W-1:0] bins_done;
+  logic      [CTX-1:0][   RETRY_W-1:0] retries;
+  sbk_stat_t [CTX-1:0]                 noise_mean;
+  sbk_stat_t [CTX-1:0]                 threshold;
+  logic      [CTX-1:0][  THRESH_W-1:0] factor;
+  logic      [CTX-1:0][     JOB_W-1:0] job;
+  logic      [CTX-1:0]                 running;
 
-  logic                              start_fire;
-  logic                              end_fire;
+  logic                                start_fire;
+  logic                                end_fire;
 
-  logic      [CTX-1:0]               open_valid;
+  logic      [CTX-1:0]                 open_valid;
   logic      [CTX-1:0][SLOT_SEQ_W-1:0] open_seq;
 
   // ===========================================================================
@@ -66,7 +66,7 @@ module sbk_peak
   // ===========================================================================
 
   // Ready outputs stay low while the unit is in reset
-  logic                              out_of_reset;
+  logic                                out_of_reset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) out_of_reset <= 1'b0;
@@ -327,23 +327,23 @@ module sbk_peak
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      staged_list   <= '0;
-      staged_valid  <= '0;
-      staged_above  <= '0;
-      kept_list     <= '0;
-      kept_valid    <= '0;
-      kept_above    <= '0;
-      hypotheses    <= '0;
-      accesses      <= '0;
-      bins_done     <= '0;
-      retries       <= '0;
-      noise_mean    <= '0;
-      threshold     <= '0;
-      factor        <= '0;
-      job           <= '0;
-      running       <= '0;
-      open_valid    <= '0;
-      open_seq      <= '0;
+      staged_list  <= '0;
+      staged_valid <= '0;
+      staged_above <= '0;
+      kept_list    <= '0;
+      kept_valid   <= '0;
+      kept_above   <= '0;
+      hypotheses   <= '0;
+      accesses     <= '0;
+      bins_done    <= '0;
+      retries      <= '0;
+      noise_mean   <= '0;
+      threshold    <= '0;
+      factor       <= '0;
+      job          <= '0;
+      running      <= '0;
+      open_valid   <= '0;
+      open_seq     <= '0;
     end else begin
       for (int c = 0; c < CTX; c++) begin
 
@@ -390,8 +390,9 @@ module sbk_peak
         if (threshold_valid && threshold_ctx == CTX_W'(c)) threshold[c] <= threshold_word;
 
         // kill of the open bin
-        if (kill_q_valid && kill_q_ctx == CTX_W'(c) && open_valid[c] &&
-            (kill_q_whole || seq_within(open_seq[c], kill_q_first, kill_q_last))) begin
+        if (kill_q_valid && kill_q_ctx == CTX_W'(c) && open_valid[c] && (kill_q_whole || seq_within(
+                open_seq[c], kill_q_first, kill_q_last
+            ))) begin
           staged_list[c]  <= kept_list[c];
           staged_valid[c] <= kept_valid[c];
           staged_above[c] <= kept_above[c];
@@ -402,22 +403,22 @@ module sbk_peak
 
         // job start
         if (start_fire && jobs.start_tag.ctx == CTX_W'(c)) begin
-          staged_list[c]   <= '0;
-          staged_valid[c]  <= '0;
-          staged_above[c]  <= '0;
-          kept_list[c]     <= '0;
-          kept_valid[c]    <= '0;
-          kept_above[c]    <= '0;
-          hypotheses[c]    <= '0;
-          accesses[c]      <= '0;
-          bins_done[c]     <= '0;
-          retries[c]       <= '0;
-          noise_mean[c]    <= '0;
-          threshold[c]     <= '0;
-          factor[c]        <= jobs.start_threshold;
-          job[c]           <= jobs.start_tag.job;
-          running[c]       <= 1'b1;
-          open_valid[c]    <= 1'b0;
+          staged_list[c]  <= '0;
+          staged_valid[c] <= '0;
+          staged_above[c] <= '0;
+          kept_list[c]    <= '0;
+          kept_valid[c]   <= '0;
+          kept_above[c]   <= '0;
+          hypotheses[c]   <= '0;
+          accesses[c]     <= '0;
+          bins_done[c]    <= '0;
+          retries[c]      <= '0;
+          noise_mean[c]   <= '0;
+          threshold[c]    <= '0;
+          factor[c]       <= jobs.start_threshold;
+          job[c]          <= jobs.start_tag.job;
+          running[c]      <= 1'b1;
+          open_valid[c]   <= 1'b0;
         end
       end
     end

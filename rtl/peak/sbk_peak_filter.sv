@@ -30,20 +30,20 @@ module sbk_peak_filter
 
   localparam int NUMBERS = 1 << SLOT_SEQ_W;
 
-  logic [CTX-1:0][   NUMBERS-1:0] dead;
-  logic [CTX-1:0][SLOT_SEQ_W-1:0] seen_seq;
-  logic [CTX-1:0]                 fence_valid;
-  logic [CTX-1:0][SLOT_SEQ_W-1:0] fence_seq;
+  logic [       CTX-1:0][   NUMBERS-1:0] dead;
+  logic [       CTX-1:0][SLOT_SEQ_W-1:0] seen_seq;
+  logic [       CTX-1:0]                 fence_valid;
+  logic [       CTX-1:0][SLOT_SEQ_W-1:0] fence_seq;
 
   // ===========================================================================
   // Kill capture
   // ===========================================================================
 
-  logic                  kill_q_valid;
-  logic [     CTX_W-1:0] kill_q_ctx;
-  logic                  kill_q_whole;
-  logic [SLOT_SEQ_W-1:0] kill_q_first;
-  logic [SLOT_SEQ_W-1:0] kill_q_last;
+  logic                                  kill_q_valid;
+  logic [     CTX_W-1:0]                 kill_q_ctx;
+  logic                                  kill_q_whole;
+  logic [SLOT_SEQ_W-1:0]                 kill_q_first;
+  logic [SLOT_SEQ_W-1:0]                 kill_q_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -71,10 +71,12 @@ module sbk_peak_filter
   logic kill_hit;
   logic kill_q_hit;
 
-  assign kill_hit = kill_valid && kill_ctx == result_ctx &&
-                    (kill_whole || seq_within(result_seq, kill_first, kill_last));
-  assign kill_q_hit = kill_q_valid && kill_q_ctx == result_ctx &&
-                      (kill_q_whole || seq_within(result_seq, kill_q_first, kill_q_last));
+  assign kill_hit = kill_valid && kill_ctx == result_ctx && (kill_whole || seq_within(
+      result_seq, kill_first, kill_last
+  ));
+  assign kill_q_hit = kill_q_valid && kill_q_ctx == result_ctx && (kill_q_whole || seq_within(
+      result_seq, kill_q_first, kill_q_last
+  ));
 
   // Every slot issued after a discarded one is killed, so the context's
   // results are dropped from the discard until its kill arrives.
@@ -97,11 +99,10 @@ module sbk_peak_filter
     for (int c = 0; c < CTX; c++) begin
       for (int n = 0; n < NUMBERS; n++) begin
         cut[c][n] = kill_q_valid && kill_q_ctx == CTX_W'(c) &&
-                    (kill_q_whole ||
-                     (seq_within(SLOT_SEQ_W'(n), kill_q_first, kill_q_last) &&
-                      seq_within(SLOT_SEQ_W'(n), seen_seq[c], kill_q_last)));
+            (kill_q_whole || (seq_within(SLOT_SEQ_W'(n), kill_q_first, kill_q_last) &&
+                              seq_within(SLOT_SEQ_W'(n), seen_seq[c], kill_q_last)));
         passed[c][n] = result_valid && result_ctx == CTX_W'(c) &&
-                       seq_within(SLOT_SEQ_W'(n), seen_seq[c], result_seq - SLOT_SEQ_W'(1));
+            seq_within(SLOT_SEQ_W'(n), seen_seq[c], result_seq - SLOT_SEQ_W'(1));
       end
     end
   end
@@ -120,8 +121,9 @@ module sbk_peak_filter
 
         // The fence comes down at the kill that cuts the discarded number
         if (fence_valid[c]) begin
-          if (kill_q_valid && kill_q_ctx == CTX_W'(c) &&
-              (kill_q_whole || seq_within(fence_seq[c], kill_q_first, kill_q_last))) begin
+          if (kill_q_valid && kill_q_ctx == CTX_W'(c) && (kill_q_whole || seq_within(
+                  fence_seq[c], kill_q_first, kill_q_last
+              ))) begin
             fence_valid[c] <= 1'b0;
           end
         end else if (result_valid && result_ctx == CTX_W'(c) && result_discard && !stale) begin

@@ -66,43 +66,43 @@ module sbk_sched
   // Per-context job engines
   // ===========================================================================
 
-  logic        [  CTX-1:0]             job_begin;
-  logic        [  CTX-1:0]             job_start_done;
-  logic        [  CTX-1:0]             job_ready;
-  sbk_desc_t   [  CTX-1:0]             job_desc;
-  logic        [  CTX-1:0][ JOB_W-1:0] job_number;
-  logic        [  CTX-1:0]             job_issue_noise;
-  logic        [  CTX-1:0][ BIN_W-1:0] job_issue_bin;
+  logic        [  CTX-1:0]                 job_begin;
+  logic        [  CTX-1:0]                 job_start_done;
+  logic        [  CTX-1:0]                 job_ready;
+  sbk_desc_t   [  CTX-1:0]                 job_desc;
+  logic        [  CTX-1:0][     JOB_W-1:0] job_number;
+  logic        [  CTX-1:0]                 job_issue_noise;
+  logic        [  CTX-1:0][     BIN_W-1:0] job_issue_bin;
   logic        [  CTX-1:0][SLOT_SEQ_W-1:0] job_issue_seq;
-  logic        [  CTX-1:0][ NCO_W-1:0] job_issue_carrier;
-  logic        [  CTX-1:0][RATE_W-1:0] job_issue_rate;
-  logic        [  CTX-1:0]             job_issue_safe;
-  logic        [  CTX-1:0]             job_issue_last;
-  logic        [  CTX-1:0]             job_issue;
-  logic        [  CTX-1:0]             job_offer_pending;
-  logic        [  CTX-1:0]             job_offer_taken;
-  logic        [  CTX-1:0]             job_preempt;
-  logic        [  CTX-1:0]             job_outcome;
-  logic        [  CTX-1:0]             job_error;
-  logic        [  CTX-1:0]             job_abort;
-  logic        [  CTX-1:0]             job_kill_req;
-  logic        [  CTX-1:0]             job_kill_whole;
-  logic        [  CTX-1:0][ BIN_W-1:0] job_kill_bin;
-  logic        [  CTX-1:0]             job_kill_cut;
+  logic        [  CTX-1:0][     NCO_W-1:0] job_issue_carrier;
+  logic        [  CTX-1:0][    RATE_W-1:0] job_issue_rate;
+  logic        [  CTX-1:0]                 job_issue_safe;
+  logic        [  CTX-1:0]                 job_issue_last;
+  logic        [  CTX-1:0]                 job_issue;
+  logic        [  CTX-1:0]                 job_offer_pending;
+  logic        [  CTX-1:0]                 job_offer_taken;
+  logic        [  CTX-1:0]                 job_preempt;
+  logic        [  CTX-1:0]                 job_outcome;
+  logic        [  CTX-1:0]                 job_error;
+  logic        [  CTX-1:0]                 job_abort;
+  logic        [  CTX-1:0]                 job_kill_req;
+  logic        [  CTX-1:0]                 job_kill_whole;
+  logic        [  CTX-1:0][     BIN_W-1:0] job_kill_bin;
+  logic        [  CTX-1:0]                 job_kill_cut;
   logic        [  CTX-1:0][SLOT_SEQ_W-1:0] job_kill_seq;
-  logic        [  CTX-1:0]             job_kill_grant;
-  logic        [  CTX-1:0]             job_end_req;
-  sbk_status_e [  CTX-1:0]             job_end_status;
-  logic        [  CTX-1:0][ BIN_W-1:0] job_end_fail_bin;
-  logic        [  CTX-1:0]             job_end_grant;
-  logic        [  CTX-1:0]             job_idle;
-  logic        [  CTX-1:0]             job_steady;
-  logic        [  CTX-1:0]             job_more;
+  logic        [  CTX-1:0]                 job_kill_grant;
+  logic        [  CTX-1:0]                 job_end_req;
+  sbk_status_e [  CTX-1:0]                 job_end_status;
+  logic        [  CTX-1:0][     BIN_W-1:0] job_end_fail_bin;
+  logic        [  CTX-1:0]                 job_end_grant;
+  logic        [  CTX-1:0]                 job_idle;
+  logic        [  CTX-1:0]                 job_steady;
+  logic        [  CTX-1:0]                 job_more;
 
-  sbk_desc_t                           ram_desc;
-  logic        [JOB_W-1:0]             begin_job;
-  logic                                tick;
-  logic                                accept;
+  sbk_desc_t                               ram_desc;
+  logic        [JOB_W-1:0]                 begin_job;
+  logic                                    tick;
+  logic                                    accept;
 
   for (genvar c = 0; c < CTX; c++) begin : g_job
     sbk_sched_job u_job (
@@ -705,12 +705,12 @@ module sbk_sched
       kill.whole_job <= 1'b0;
       kill.last_seq  <= '0;
     end else begin
-      kill.valid     <= kill_any;
-      kill.tag.ctx   <= kill_pick;
-      kill.tag.job   <= job_number[kill_pick];
-      kill.tag.bin   <= job_kill_bin[kill_pick];
+      kill.valid <= kill_any;
+      kill.tag.ctx <= kill_pick;
+      kill.tag.job <= job_number[kill_pick];
+      kill.tag.bin <= job_kill_bin[kill_pick];
       kill.tag.noise <= 1'b0;
-      kill.tag.seq   <= job_kill_seq[kill_pick];
+      kill.tag.seq <= job_kill_seq[kill_pick];
       kill.whole_job <= job_kill_whole[kill_pick];
       kill.last_seq  <= job_kill_cut[kill_pick] ? job_issue_seq[kill_pick] - SLOT_SEQ_W'(1)
                                                 : job_kill_seq[kill_pick] - SLOT_SEQ_W'(1);

@@ -15,17 +15,17 @@ module sbk_sched_job
     input logic                  start_done,
 
     // next slot
-    output logic                   ready,
-    output sbk_desc_t              desc,
-    output logic      [ JOB_W-1:0] job,
-    output logic                   issue_noise,
-    output logic      [ BIN_W-1:0] issue_bin,
-    output logic [SLOT_SEQ_W-1:0] issue_seq,
-    output logic      [ NCO_W-1:0] issue_carrier,
-    output logic      [RATE_W-1:0] issue_rate,
-    output logic                   issue_safe,
-    output logic                   issue_last,
-    input  logic                   issue,
+    output logic                       ready,
+    output sbk_desc_t                  desc,
+    output logic      [     JOB_W-1:0] job,
+    output logic                       issue_noise,
+    output logic      [     BIN_W-1:0] issue_bin,
+    output logic      [SLOT_SEQ_W-1:0] issue_seq,
+    output logic      [     NCO_W-1:0] issue_carrier,
+    output logic      [    RATE_W-1:0] issue_rate,
+    output logic                       issue_safe,
+    output logic                       issue_last,
+    input  logic                       issue,
 
     // the context's command on the slot interface
     input logic offer_pending,
@@ -51,12 +51,12 @@ module sbk_sched_job
     input logic [TIMEOUT_W-1:0] timeout,
 
     // kill request
-    output logic             kill_req,
-    output logic             kill_whole,
-    output logic [BIN_W-1:0] kill_bin,
-    output logic             kill_cut,
+    output logic                  kill_req,
+    output logic                  kill_whole,
+    output logic [     BIN_W-1:0] kill_bin,
+    output logic                  kill_cut,
     output logic [SLOT_SEQ_W-1:0] kill_seq,
-    input  logic             kill_grant,
+    input  logic                  kill_grant,
 
     // job end
     output logic                    end_req,
@@ -79,46 +79,46 @@ module sbk_sched_job
     JOB_END
   } job_state_e;
 
-  job_state_e               state;
+  job_state_e                  state;
 
-  logic       [  BIN_W-1:0] last_bin;
-  logic       [  NCO_W-1:0] carrier_next;
-  logic       [ RATE_W-1:0] rate_next;
-  logic       [        1:0] settle;
+  logic       [     BIN_W-1:0] last_bin;
+  logic       [     NCO_W-1:0] carrier_next;
+  logic       [    RATE_W-1:0] rate_next;
+  logic       [           1:0] settle;
 
-  logic                     noise_committed;
-  logic                     all_committed;
-  logic       [  BIN_W-1:0] commit_bin;
-  logic       [  NCO_W-1:0] commit_carrier;
-  logic       [ RATE_W-1:0] commit_rate;
-  logic       [  NCO_W-1:0] commit_carrier_next;
-  logic       [ RATE_W-1:0] commit_rate_next;
+  logic                        noise_committed;
+  logic                        all_committed;
+  logic       [     BIN_W-1:0] commit_bin;
+  logic       [     NCO_W-1:0] commit_carrier;
+  logic       [    RATE_W-1:0] commit_rate;
+  logic       [     NCO_W-1:0] commit_carrier_next;
+  logic       [    RATE_W-1:0] commit_rate_next;
 
-  logic                     fail_pending;
-  logic                     draining;
-  logic                     cover_whole;
-  logic       [  BIN_W-1:0] cover_bin;
+  logic                        fail_pending;
+  logic                        draining;
+  logic                        cover_whole;
+  logic       [     BIN_W-1:0] cover_bin;
 
-  logic  [SLOT_SEQ_W-1:0]   oldest_seq;
-  logic                     window_open;
+  logic       [SLOT_SEQ_W-1:0] oldest_seq;
+  logic                        window_open;
 
-  logic                     timer_running;
-  logic       [TIMER_W-1:0] timer;
-  logic                     expired;
+  logic                        timer_running;
+  logic       [   TIMER_W-1:0] timer;
+  logic                        expired;
 
   // ===========================================================================
   // Outcome and error matching
   // ===========================================================================
 
-  logic                     running;
-  logic                     outcome_hit;
-  logic                     error_hit;
-  logic                     error_noise;
-  logic       [  BIN_W-1:0] bin_limit;
-  logic       [  BIN_W-1:0] retry_kill_bin;
-  logic                     stop;
-  logic                     commit_now;
-  logic                     stop_commit;
+  logic                        running;
+  logic                        outcome_hit;
+  logic                        error_hit;
+  logic                        error_noise;
+  logic       [     BIN_W-1:0] bin_limit;
+  logic       [     BIN_W-1:0] retry_kill_bin;
+  logic                        stop;
+  logic                        commit_now;
+  logic                        stop_commit;
 
   assign running = state == JOB_RUN;
 
