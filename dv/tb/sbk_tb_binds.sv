@@ -52,6 +52,23 @@ bind `SBK_TB_TOP sbk_tb_plane_monitor u_tb_plane_monitor (
   .hdr   (plane_bus.hdr)
 );
 
+bind `SBK_TB_TOP sbk_tb_fft_monitor u_tb_fft_monitor (
+  .clk   (core_clk),
+  .rst_n (core_rst_n),
+  .valid (fft_in_bus.valid),
+  .ready (fft_in_bus.ready),
+  .first (fft_in_bus.first),
+  .hdr   (fft_in_bus.hdr)
+);
+
+bind `SBK_TB_TOP sbk_tb_sequencer_monitor u_tb_sequencer_monitor (
+  .clk     (core_clk),
+  .rst_n   (core_rst_n),
+  .valid   (slot_bus.valid),
+  .busy    (slot_bus.busy),
+  .waiting (slot_bus.waiting)
+);
+
 `ifdef SBK_TB_RX
 bind sbk_top_rx sbk_tb_link_monitor u_tb_link_monitor (
   .clk    (core_clk),

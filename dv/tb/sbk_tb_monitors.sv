@@ -176,3 +176,73 @@ module sbk_tb_plane_monitor
     end
   end
 endmodule
+
+// =============================================================================
+// Frames and busy cycles at the FFT input
+// =============================================================================
+
+module sbk_tb_fft_monitor
+  import sbk_pkg::*;
+(
+  input logic           clk,
+  input logic           rst_n,
+  input logic           valid,
+  input logic           ready,
+  input logic           first,
+  input sbk_frame_hdr_t hdr
+);
+  sbk_tb_pkg::sbk_frame_event_t entry;
+  sbk_tb_pkg::sbk_cycle_run_t   run;
+  longint unsigned              cycle;
+  int                           last;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && valid === 1'b1 && ready === 1'b1) begin
+      cycle = sbk_tb_pkg::sbk_hub::core_cycle;
+      if (first === 1'b1) begin
+        entry.cycle   = cycle;
+        entry.tag     = hdr.tag;
+        entry.inverse = hdr.inverse;
+        sbk_tb_pkg::sbk_hub::fft_frames.push_back(entry);
+      end
+      last = sbk_tb_pkg::sbk_hub::fft_busy.size() - 1;
+      if (last >= 0 && sbk_tb_pkg::sbk_hub::fft_busy[last].last + 1 == cycle) begin
+        sbk_tb_pkg::sbk_hub::fft_busy[last].last = cycle;
+      end else begin
+        run.first = cycle;
+        run.last  = cycle;
+        sbk_tb_pkg::sbk_hub::fft_busy.push_back(run);
+      end
+    end
+  end
+endmodule
+
+// =============================================================================
+// Cycles with the sequencer empty and no slot offered
+// =============================================================================
+
+module sbk_tb_sequencer_monitor (
+  input logic clk,
+  input logic rst_n,
+  input logic valid,
+  input logic busy,
+  input logic waiting
+);
+  sbk_tb_pkg::sbk_cycle_run_t run;
+  longint unsigned            cycle;
+  int                         last;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && valid === 1'b0 && busy === 1'b0 && waiting === 1'b0) begin
+      cycle = sbk_tb_pkg::sbk_hub::core_cycle;
+      last  = sbk_tb_pkg::sbk_hub::slot_empty.size() - 1;
+      if (last >= 0 && sbk_tb_pkg::sbk_hub::slot_empty[last].last + 1 == cycle) begin
+        sbk_tb_pkg::sbk_hub::slot_empty[last].last = cycle;
+      end else begin
+        run.first = cycle;
+        run.last  = cycle;
+        sbk_tb_pkg::sbk_hub::slot_empty.push_back(run);
+      end
+    end
+  end
+endmodule

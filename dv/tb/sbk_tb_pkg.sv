@@ -139,6 +139,18 @@ package sbk_tb_pkg;
     sbk_tag_t        tag;
   } sbk_plane_event_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    sbk_tag_t        tag;
+    bit              inverse;
+  } sbk_frame_event_t;
+
+  // consecutive cycles of one condition
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+  } sbk_cycle_run_t;
+
   class sbk_hub;
     static longint unsigned  core_cycle;
     static sbk_record_t      records[$];
@@ -148,6 +160,9 @@ package sbk_tb_pkg;
     static sbk_kill_t        kills[$];
     static sbk_slot_event_t  slots[$];
     static sbk_plane_event_t plane_headers[$];
+    static sbk_frame_event_t fft_frames[$];
+    static sbk_cycle_run_t   fft_busy[$];
+    static sbk_cycle_run_t   slot_empty[$];
     static bit               linked;
     static realtime          record_offered[4];
     static realtime          record_taken[4];

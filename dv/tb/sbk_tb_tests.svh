@@ -124,6 +124,8 @@ class sbk_test_runner;
       "noise_pass_end":  test_noise_pass_end();
       "counter_clear":   test_counter_clear();
       "false_alarm":     test_false_alarm();
+      "boundary_idle_one": test_boundary_idle(1);
+      "boundary_idle_four": test_boundary_idle(4);
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1469,6 +1471,7 @@ class sbk_test_runner;
 `include "sbk_tb_tests_sched.svh"
 `include "sbk_tb_tests_regs.svh"
 `include "sbk_tb_tests_review.svh"
+`include "sbk_tb_tests_turn.svh"
 
   // ===========================================================================
   // Single-channel, exhaustive and full-code-space tests

@@ -101,6 +101,10 @@ $(eval $(call top_test,noise_pass_end,rx,noise_pass_end,90,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,counter_clear,ax,counter_clear,91,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,counter_clear,rx,counter_clear,92,SBK_LAYOUT_SIZE))
 
+# Idle FFT cycles at job boundaries, one context and four at 4:2:1:1
+$(eval $(call top_test,boundary_idle_one,ax,boundary_idle_one,93,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,boundary_idle_four,ax,boundary_idle_four,94,SBK_LAYOUT_SIZE))
+
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
