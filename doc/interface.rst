@@ -354,11 +354,20 @@ one credit per slot and keeps the turn while it has credits and a job.
 Credits left when the turn moves on are dropped, and a context whose queue
 empties loses its credits. A held context, or one whose ring has no room
 for its next record, is skipped. A context with credits whose next slot is
-not ready yet keeps the turn, and the slot waits for it. This covers the
-time while its last bins commit, while its ended job waits to pass its
-record to the registers, and while its next queued job begins. With four
-backlogged contexts weighted 4:2:1:1 the slots repeat in the order 4, 2,
-1, 1, and every 64-slot window holds exactly 32, 16, 8 and 8 slots.
+not ready yet keeps the turn. This covers the time while its last bins
+commit, while its ended job waits to pass its record to the registers, and
+while its next queued job begins. Meanwhile the first context after it in
+turn order that has weight 1 and a slot ready takes its next turn early,
+unless that slot is the last of its job or another early turn is still
+outstanding. The early turn gives the context one slot, and the turn passes
+over it the next time it comes round. Otherwise the slot waits for the
+holder. A context whose queue empties gives up its early turn.
+
+With four backlogged contexts weighted 4:2:1:1 and every context ready,
+the slots repeat in the order 4, 2, 1, 1, and every 64-slot window holds
+exactly 32, 16, 8 and 8 slots. At these weights an early turn moves one
+slot forward by less than a round, and each window still holds every
+context's share to within one slot.
 
 While a priority job is ready, no bin of another context is offered to the
 sequencer. A bin of another context that the sequencer holds ahead of the

@@ -405,14 +405,19 @@ again. After the last bin commits the engine ends the job.
 
 The turn of deficit round robin stays with a context whose next slot is
 late only because its last bins are committing, its ended job waits for
-the end port or its next job is being read from the queue, so a job
-boundary does not move slots between contexts. A new turn sets the
-credits to the weight, whatever was left from an earlier turn. While a
-priority job is ready the slot choice offers only priority work, and a
-speculative bin of another context that the sequencer holds, or takes
-later, is killed at once and gives back its credit. Priority slots leave
-the turn where it was, and the bin runs again with the context's next
-slot.
+the end port or its next job is being read from the queue. While it waits,
+a context of weight 1 may take its next turn early under the rules of the
+interface specification, and the turn passes over that context once. A
+one-bit flag per context records the early turn, and at most one is set.
+Only a whole turn moves, because a slot that enters the sequencer after
+another context's slot waits for the sequencer to empty, which costs the
+FFT about as many cycles as the wait it fills. A slot taken early always
+enters an empty sequencer. A new turn sets the credits to the weight,
+whatever was left from an earlier turn. While a priority job is ready the
+slot choice offers only priority work, and a speculative bin of another
+context that the sequencer holds, or takes later, is killed at once and
+gives back its credit. Priority slots leave the turn where it was, and
+the bin runs again with the context's next slot.
 
 An error on a later bin that arrives while the rerun of a discarded bin
 has not yet committed is held until the rerun commits, because the

@@ -288,6 +288,8 @@ software reads it from its result ring.
      - top_ax_noise_pass_end, top_rx_noise_pass_end
    * - Counter clear at every offset of a ring write, both builds
      - top_ax_counter_clear, top_rx_counter_clear
+   * - Idle FFT cycles at job boundaries, one context and four at 4:2:1:1, records bit-exact
+     - top_ax_boundary_idle_one, top_ax_boundary_idle_four
 
 Full-length jobs and the sweeps over seeds run outside CI in ``make
 acceptance``.
@@ -416,6 +418,54 @@ injected one. In the remaining cell (33 dB-Hz, seed 1004) noise made
 another hypothesis win at the injected phase, in the model and in NumPy
 alike, and the comparison is made on that hypothesis, because the model
 reports only the winning statistic of a phase.
+
+5.3 Idle Cycles at Job Boundaries
+---------------------------------
+
+The cost of the scheduler's turn at a job boundary is measured on the
+FFT input and the slot interface, in the offload build at the layout size.
+The tests keep three pilot jobs of 12 bins at ``K = 1`` queued in each
+active context and submit a new one for every record read, so every
+context stays backlogged. A span starts in the cycle in which the
+sequencer takes a slot and ends at the first beat of the next slot's first
+forward frame at the FFT input. It is counted only when the next slot's
+job had been submitted before the span started. An idle cycle is a cycle
+of a span in which the FFT input takes no beat. An empty cycle is one in
+which the sequencer holds no slot and no slot command is offered. A span
+is a job boundary when its first slot is the last slot taken of its job, a
+switch when the next slot belongs to another context, and otherwise a step
+within a job. Each test fails when it sees no boundary or no step, or, with
+four contexts, fewer than eight boundaries or no switch, and it compares
+every record with the model. The run total counts the idle cycles from the
+first span to the end of the last.
+
+The figures below were measured by ``make test-top_ax_boundary_idle_one``
+and ``make test-top_ax_boundary_idle_four`` with each rule. "Held" is the
+earlier rule, in which the slot always waits for the turn's holder, and
+"early" is the rule of the interface specification, section 2.6. Every figure is in
+core cycles.
+
+.. table:: Idle cycles at job boundaries
+
+   ======== ===== ========== ========== ========== ======== ========== ========
+   Contexts Rule  Boundaries Idle per   Empty per  Idle per Run cycles Run idle
+                             boundary   boundary   switch
+   ======== ===== ========== ========== ========== ======== ========== ========
+   1        Held  8          1,190      2,142      (none)   248,602    19,226
+   1        Early 8          1,190      2,142      (none)   248,602    19,226
+   4        Held  16         1,150      1,071      676      638,434    91,618
+   4        Early 16         730        268        676      631,727    84,911
+   ======== ===== ========== ========== ========== ======== ========== ========
+
+A step within a job idles the FFT for about 110 cycles. A switch idles it
+for 676 cycles on average, because a slot of another job enters only an
+empty sequencer and its snapshot reads start then. At a boundary the
+holder's next job is ready about 2,140 cycles after the sequencer empties,
+so the held rule idles the FFT for 1,190 cycles, or about 2,220 when the
+job ended on the first slot of its turn. With one context the early rule
+has nothing to move. With four, the same 207 spans took 6,707 fewer cycles,
+1.1 % of the run. The boundaries that still idle are those of context 1
+while context 2's early turn is outstanding.
 
 6. Mutants
 ==========

@@ -41,7 +41,9 @@ module sbk_sched_checker
     input logic          [  CTX-1:0]             engine_offer,
     input logic                                  begin_busy,
     input logic          [CTX_W-1:0]             begin_ctx,
-    input logic          [  CTX-1:0]             beginning
+    input logic          [  CTX-1:0]             beginning,
+    input logic          [CTX_W-1:0]             turn,
+    input logic          [  CTX-1:0]             early
 );
 
   logic start_fire;
@@ -302,6 +304,27 @@ module sbk_sched_checker
     else $error("sbk_sched: context %0d holds %0d credits", c, credits[c]);
   end
 
+  // ===========================================================================
+  // Early turns
+  // ===========================================================================
+
+  assert_one_early :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(early))
+  else $error("sbk_sched: contexts %b took their turns early", early);
+
+  assert_early_not_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) !early[turn])
+  else $error("sbk_sched: context %0d holds the turn it took early", turn);
+
+  for (genvar c = 0; c < CTX; c++) begin : g_early
+    assert_early_weight :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      $rose(early[c]) |-> $past(load) && $past(cfg[c].weight) <= WEIGHT_W'(1)
+    )
+    else $error("sbk_sched: context %0d of weight %0d took its turn early", c, $past(cfg[c].weight));
+  end
+
 endmodule
 
 bind sbk_sched sbk_sched_checker u_sched_checker (
@@ -341,5 +364,7 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .engine_offer (job_offer_pending),
     .begin_busy   (begin_state != BEGIN_IDLE),
     .begin_ctx    (begin_ctx),
-    .beginning    (beginning)
+    .beginning    (beginning),
+    .turn         (turn),
+    .early        (early)
 );

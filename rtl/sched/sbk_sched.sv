@@ -449,14 +449,22 @@ module sbk_sched
   logic [  CTX-1:0]               priority_ctx;
   logic [  CTX-1:0][WEIGHT_W-1:0] weight;
   logic [  CTX-1:0][CREDIT_W-1:0] credits;
+  logic [  CTX-1:0]               early;
+  logic [  CTX-1:0]               advance;
   logic [CTX_W-1:0]               turn;
   logic [CTX_W-1:0]               priority_last;
   logic                           priority_valid;
   logic [CTX_W-1:0]               priority_pick;
   logic                           keep_turn;
   logic                           hold_turn;
+  logic                           advancing;
+  logic                           advance_valid;
+  logic [CTX_W-1:0]               advance_pick;
   logic                           next_valid;
   logic [CTX_W-1:0]               next_turn;
+  logic [CTX_W:0]                 next_offset;
+  logic [  CTX-1:0]               passed;
+  logic                           settle;
   logic                           pick_valid;
   logic [CTX_W-1:0]               pick;
 
@@ -465,6 +473,8 @@ module sbk_sched
       eligible[c]     = job_ready[c] && !contexts.held[c] && contexts.ring_room[c];
       priority_ctx[c] = contexts.cfg[c].high_priority;
       weight[c]       = contexts.cfg[c].weight == '0 ? WEIGHT_W'(1) : contexts.cfg[c].weight;
+      advance[c]      = eligible[c] && !priority_ctx[c] && weight[c] == WEIGHT_W'(1) &&
+                        !job_issue_last[c];
     end
 
     // priority contexts in turn
@@ -481,23 +491,45 @@ module sbk_sched
     keep_turn = eligible[turn] && credits[turn] != '0;
 
     // A context with credits whose next slot is not ready yet, while its
-    // bins drain or its next job begins, keeps the turn and the slot waits
-    // for it. Skipping it would hand it a double turn later.
+    // bins drain or its next job begins, keeps the turn. Moving on would
+    // hand it a double turn later.
     hold_turn = !eligible[turn] && credits[turn] != '0 && !contexts.held[turn] &&
                 contexts.ring_room[turn] &&
                 (job_more[turn] || beginning[turn] || queue_waiting[turn] != flush_count[turn]);
-    next_valid = 1'b0;
-    next_turn = '0;
-    for (int offset = CTX; offset >= 1; offset--) begin
-      if (eligible[turn+CTX_W'(offset)]) begin
-        next_valid = 1'b1;
-        next_turn  = turn + CTX_W'(offset);
+
+    // While it holds, the next weight-1 context in order with a slot ready
+    // takes its next turn early, one at a time. Only a whole turn moves,
+    // because a turn cut short would cost another context switch. The last
+    // slot of a job does not move, so that its context is ready again when
+    // its turn comes round.
+    advance_valid = 1'b0;
+    advance_pick  = '0;
+    for (int offset = CTX - 1; offset >= 1; offset--) begin
+      if (advance[turn+CTX_W'(offset)]) begin
+        advance_valid = early == '0;
+        advance_pick  = turn + CTX_W'(offset);
       end
     end
 
-    pick_valid = priority_valid || keep_turn || (next_valid && !hold_turn);
+    // the turn passes over a context that took it early
+    next_valid  = 1'b0;
+    next_turn   = '0;
+    next_offset = '0;
+    for (int offset = CTX; offset >= 1; offset--) begin
+      if (eligible[turn+CTX_W'(offset)] && !early[turn+CTX_W'(offset)]) begin
+        next_valid  = 1'b1;
+        next_turn   = turn + CTX_W'(offset);
+        next_offset = (CTX_W + 1)'(offset);
+      end
+    end
+    for (int c = 0; c < CTX; c++) passed[c] = (CTX_W + 1)'(CTX_W'(c) - turn - CTX_W'(1)) < next_offset;
+
+    advancing  = !priority_valid && !keep_turn && hold_turn;
+    settle     = !priority_valid && !keep_turn && !hold_turn && !next_valid && (eligible & early) != '0;
+    pick_valid = priority_valid || keep_turn || (hold_turn ? advance_valid : next_valid);
     if (priority_valid) pick = priority_pick;
     else if (keep_turn) pick = turn;
+    else if (hold_turn) pick = advance_pick;
     else pick = next_turn;
   end
 
@@ -621,6 +653,7 @@ module sbk_sched
   // ===========================================================================
 
   logic [CTX-1:0]               has_work;
+  logic                         new_turn;
   logic [CTX-1:0][CREDIT_W-1:0] turn_spent;
   logic [CTX-1:0][CREDIT_W-1:0] kept_spent;
 
@@ -633,6 +666,7 @@ module sbk_sched
     for (int c = 0; c < CTX; c++) begin
       has_work[c] = !job_idle[c] || beginning[c] || queue_waiting[c] != '0;
     end
+    new_turn = load && !priority_valid && !keep_turn && !hold_turn;
   end
 
   always_ff @(posedge clk) begin
@@ -642,27 +676,36 @@ module sbk_sched
     end
   end
 
-  // A bin killed for a priority job gives its credit back. The turn stays
-  // with its context, because priority slots do not move it.
+  // A turn taken early leaves the turn and its credits with the holder, and
+  // is given up when the turn next passes that context, or when nothing else
+  // is eligible. A bin killed for a priority job gives its credit back. The
+  // turn stays with its context, because priority slots do not move it. An
+  // early turn's bin always enters an empty sequencer, so it is never the
+  // speculative bin that such a kill hits.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits       <= '0;
+      early         <= '0;
       turn          <= CTX_W'(CTX - 1);
       priority_last <= CTX_W'(CTX - 1);
     end else begin
-      if (load) begin
-        if (priority_valid) priority_last <= pick;
-        else turn <= pick;
-      end
+      if (load && priority_valid) priority_last <= pick;
+      if (new_turn) turn <= pick;
       for (int c = 0; c < CTX; c++) begin
         if (!has_work[c]) begin
           credits[c] <= '0;
-        end else if (load && !priority_valid && pick == CTX_W'(c)) begin
+        end else if (load && !priority_valid && !advancing && pick == CTX_W'(c)) begin
           credits[c] <= keep_turn ? kept_spent[c] : turn_spent[c];
-        end else if (load && !priority_valid && turn == CTX_W'(c)) begin
+        end else if (new_turn && turn == CTX_W'(c)) begin
           credits[c] <= '0;
         end else if (job_preempt[c] && credits[c] < CREDIT_W'(weight[c])) begin
           credits[c] <= credits[c] + CREDIT_W'(1);
+        end
+
+        if (!has_work[c] || settle || (new_turn && passed[c])) begin
+          early[c] <= 1'b0;
+        end else if (load && advancing && pick == CTX_W'(c)) begin
+          early[c] <= 1'b1;
         end
       end
     end
