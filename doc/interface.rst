@@ -357,11 +357,12 @@ for its next record, is skipped. A context with credits whose next slot is
 not ready yet keeps the turn. This covers the time while its last bins
 commit, while its ended job waits to pass its record to the registers, and
 while its next queued job begins. Meanwhile the first context after it in
-turn order that has weight 1 and a slot ready takes its next turn early,
-unless that slot is the last of its job or another early turn is still
+turn order that has weight 1 and a ready slot other than the last of its
+job takes its next turn early, unless another early turn is still
 outstanding. The early turn gives the context one slot, and the turn passes
 over it the next time it comes round. Otherwise the slot waits for the
-holder. A context whose queue empties gives up its early turn.
+holder. A context gives up its early turn when its queue empties, or when
+it is the only context ready once the holder has stopped waiting.
 
 With four backlogged contexts weighted 4:2:1:1 and every context ready,
 the slots repeat in the order 4, 2, 1, 1, and every 64-slot window holds
