@@ -18,6 +18,11 @@
 #   DEFINES   macro names, such as SBK_LAYOUT_SIZE (optional)
 #   PLUSARGS  run-time plusargs, such as +bins=3 (optional)
 #
+# A test that starts the whole design from X instead is added with
+# sim_test_four_state, which takes the same arguments without DUT:
+#
+#   $(eval $(call sim_test_four_state,NAME,FILES.f,TOP,SEED,EXTRA,DEFINES,PLUSARGS))
+#
 # A test passes when the simulator exits with 0 and the log holds a line that
 # starts with SIM_PASS_MARK. The testbench prints it once every check has run.
 # A check that is a script is added with script_test instead. A test named in
@@ -43,8 +48,11 @@ SIM              := poppy
 SIM_VERSION      := $(SIM) --version
 SIM_FLAGS        := sim --timescale 1ns/1ps --stop-after-errors 20
 
-# Run from the test's own folder, see work_dir
+# Run from the test's own folder, see work_dir. Without DUT modules the
+# simulator keeps every variable in four states, starting from X.
 # $(call sim_cmd,FILES.f,TOP,SEED,DUT,EXTRA,DEFINES,PLUSARGS)
+sim_two_state = $(if $(strip $(2)),--two-state=random:$(1) $(addprefix --two-state-module ,$(2)))
+
 sim_cmd = $(SIM) $(SIM_FLAGS) \
   --cache cache \
   $(addprefix +define+,$(6)) \
@@ -54,8 +62,7 @@ sim_cmd = $(SIM) $(SIM_FLAGS) \
   $(5) \
   --top $(2) \
   --seed $(3) \
-  --two-state=random:$(3) \
-  $(addprefix --two-state-module ,$(4)) \
+  $(call sim_two_state,$(3),$(4)) \
   $(7)
 
 # =============================================================================
@@ -192,6 +199,16 @@ work_dir          = mkdir -p $(1) && \
 # $(call sim_test,NAME,FILES.f,TOP,SEED,DUT,EXTRA,DEFINES,PLUSARGS)
 define sim_test
 $(if $(strip $(5)),,$(error test $(1): no DUT module for the random initial state))
+$(call sim_rules,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8))
+endef
+
+# $(call sim_test_four_state,NAME,FILES.f,TOP,SEED,EXTRA,DEFINES,PLUSARGS)
+define sim_test_four_state
+$(call sim_rules,$(1),$(2),$(3),$(4),,$(5),$(6),$(7))
+endef
+
+# Rules of one simulation test, with an empty DUT for a four-state start
+define sim_rules
 $(if $(filter $(1),$(TESTS)),$(error test $(1) is defined twice))
 TESTS += $(1)
 
