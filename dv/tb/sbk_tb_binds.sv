@@ -218,4 +218,81 @@ bind `SBK_TB_TOP sbk_top_checker #(
   .error_valid       (error_bus.valid)
 );
 
+// =============================================================================
+// Known outputs, armed by +SBK_KNOWN_OUTPUTS
+// =============================================================================
+
+bind `SBK_TB_TOP sbk_top_known_checker #(
+`ifdef SBK_TB_RX
+  .OFFLOAD (1'b0)
+`else
+  .OFFLOAD (1'b1)
+`endif
+) u_top_known_checker (
+  .core_clk   (core_clk),
+  .core_rst_n (core_rst_n),
+  .psel       (psel),
+  .penable    (penable),
+  .pwrite     (pwrite),
+  .pready     (pready),
+  .prdata     (prdata),
+  .pslverr    (pslverr),
+  .irq        (irq),
+`ifdef SBK_TB_RX
+  .arvalid    (1'b0),
+  .arid       (4'd0),
+  .araddr     (40'd0),
+  .arlen      (8'd0),
+  .arsize     (3'd0),
+  .arburst    (2'd0),
+  .arlock     (1'b0),
+  .arcache    (4'd0),
+  .arprot     (3'd0),
+  .arqos      (4'd0),
+  .rready     (1'b0),
+  .awvalid    (1'b0),
+  .awid       (4'd0),
+  .awaddr     (40'd0),
+  .awlen      (8'd0),
+  .awsize     (3'd0),
+  .awburst    (2'd0),
+  .awlock     (1'b0),
+  .awcache    (4'd0),
+  .awprot     (3'd0),
+  .awqos      (4'd0),
+  .wvalid     (1'b0),
+  .wdata      (128'd0),
+  .wstrb      (16'd0),
+  .wlast      (1'b0),
+  .bready     (1'b0)
+`else
+  .arvalid    (m_axi_arvalid),
+  .arid       (m_axi_arid),
+  .araddr     (m_axi_araddr),
+  .arlen      (m_axi_arlen),
+  .arsize     (m_axi_arsize),
+  .arburst    (m_axi_arburst),
+  .arlock     (m_axi_arlock),
+  .arcache    (m_axi_arcache),
+  .arprot     (m_axi_arprot),
+  .arqos      (m_axi_arqos),
+  .rready     (m_axi_rready),
+  .awvalid    (m_axi_awvalid),
+  .awid       (m_axi_awid),
+  .awaddr     (m_axi_awaddr),
+  .awlen      (m_axi_awlen),
+  .awsize     (m_axi_awsize),
+  .awburst    (m_axi_awburst),
+  .awlock     (m_axi_awlock),
+  .awcache    (m_axi_awcache),
+  .awprot     (m_axi_awprot),
+  .awqos      (m_axi_awqos),
+  .wvalid     (m_axi_wvalid),
+  .wdata      (m_axi_wdata),
+  .wstrb      (m_axi_wstrb),
+  .wlast      (m_axi_wlast),
+  .bready     (m_axi_bready)
+`endif
+);
+
 `undef SBK_TB_TOP

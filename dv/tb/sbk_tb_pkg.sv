@@ -152,6 +152,7 @@ package sbk_tb_pkg;
     static realtime          record_offered[4];
     static realtime          record_taken[4];
     static int               errors;
+    static longint unsigned  known_cycles;
 
     // Work of this tag was named by a kill pulse
     static function bit killed(sbk_tag_t tag);

@@ -68,6 +68,9 @@ class sbk_test_runner;
       "submit_refusals": test_submit_refusals();
       "axi_error":       test_axi_error();
       "bin_interval":    test_bin_interval();
+      "bin_interval_e5a_dual": test_bin_interval_e5a(MODE_DUAL);
+      "bin_interval_e5a_pilot": test_bin_interval_e5a(MODE_PILOT);
+      "four_state":      test_four_state();
       "rewrite_while_queued": test_rewrite_while_queued();
       "retry_order":     test_retry_order();
       "exponent_change": test_exponent_change();
@@ -302,6 +305,18 @@ class sbk_test_runner;
 
   task automatic test_dual_full();
     dual_job("dual_full", 10, LOG2_W_MAX, 21);
+  endtask
+
+  // Run from X with sbk_top_known_checker armed, which fails on any unknown
+  // output from the end of reset on
+  task automatic test_four_state();
+    if (!$test$plusargs("SBK_KNOWN_OUTPUTS"))
+      $fatal(1, "four_state needs +SBK_KNOWN_OUTPUTS to arm the output checker");
+    dual_job("four_state", 10, LOG2_W_MIN, 3);
+    if (sbk_hub::known_cycles == 0)
+      `SBK_ERROR(("four_state: the top-level outputs were never checked"));
+    $display("[%0t] four_state: top-level outputs checked in %0d core cycles", $time, sbk_hub::known_cycles);
+    checks++;
   endtask
 
   // ===========================================================================
@@ -941,11 +956,7 @@ class sbk_test_runner;
     sbk_job_cfg      cfg;
     sbk_signal       signal;
     sbk_job          job;
-    longint unsigned previous;
-    longint unsigned interval;
-    longint unsigned worst;
     longint unsigned limit;
-    int              commits;
     int              bin_count;
 
     if (!offload) $fatal(1, "bin_interval runs in the offload build");
@@ -958,9 +969,21 @@ class sbk_test_runner;
     job    = offload_job("bin_interval", 0, cfg, signal, 2, phase_in_window(cfg, 0), 0);
     env.submit_job(job);
     env.wait_records(1);
+    check_bin_interval("bin_interval", job, bin_count, limit);
+  endtask
+
+  // Worst interval between consecutive bin commits of one job on job_bus.
+  // A limit of 0 reports the interval without holding it to a figure.
+  task automatic check_bin_interval(string tag, sbk_job job, int bin_count, longint unsigned limit);
+    longint unsigned previous;
+    longint unsigned interval;
+    longint unsigned worst;
+    longint unsigned total;
+    int              commits;
 
     commits = 0;
     worst   = 0;
+    total   = 0;
     foreach (sbk_hub::bin_events[i]) begin
       sbk_bin_event_t event_entry;
       event_entry = sbk_hub::bin_events[i];
@@ -968,19 +991,68 @@ class sbk_test_runner;
           || event_entry.tag.noise || !event_entry.commit) continue;
       if (commits > 0) begin
         interval = event_entry.cycle - previous;
+        total   += interval;
         if (interval > worst) worst = interval;
-        $display("[%0t] bin_interval: bin %0d committed %0d core cycles after the previous bin",
-                 $time, event_entry.tag.bin, interval);
+        $display("[%0t] %s: bin %0d committed %0d core cycles after the previous bin",
+                 $time, tag, event_entry.tag.bin, interval);
       end
       previous = event_entry.cycle;
       commits++;
     end
-    if (commits != bin_count) `SBK_ERROR(("bin_interval: %0d bin commits seen on job_bus, expected %0d", commits, bin_count));
-    $display("[%0t] bin_interval: worst steady-state bin interval %0d core cycles, limit %0d, %0d bursts at most in flight",
-             $time, worst, limit, env.axi.max_outstanding);
-    if (worst == 0 || worst > limit)
-      `SBK_ERROR(("bin_interval: worst bin interval %0d core cycles against a limit of %0d", worst, limit));
+    if (commits != bin_count) `SBK_ERROR(("%s: %0d bin commits seen on job_bus, expected %0d", tag, commits, bin_count));
+    if (limit != 0)
+      $display("[%0t] %s: worst steady-state bin interval %0d core cycles, limit %0d, %0d bursts at most in flight",
+               $time, tag, worst, limit, env.axi.max_outstanding);
+    else
+      $display("[%0t] %s: worst steady-state bin interval %0d core cycles, mean %0d, no limit, %0d bursts at most in flight",
+               $time, tag, worst, (commits > 1) ? total / longint'(commits - 1) : 0, env.axi.max_outstanding);
+    if (worst == 0 || (limit != 0 && worst > limit))
+      `SBK_ERROR(("%s: worst bin interval %0d core cycles against a limit of %0d", tag, worst, limit));
     checks++;
+  endtask
+
+  // ===========================================================================
+  // Bin interval of E5a dual and pilot jobs
+  // ===========================================================================
+
+  // The 280,000-cycle bin time of use case 1 is stated for the dual L5 job,
+  // so these jobs are measured against no limit. Dual mode runs at K = 10
+  // and pilot mode at K = 20, both at the largest window.
+  task automatic test_bin_interval_e5a(sbk_mode_e mode);
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    string      tag;
+    int         bin_count;
+    int         truth_bin;
+
+    if (!offload) $fatal(1, "the E5a bin interval tests run in the offload build");
+    tag       = (mode == MODE_PILOT) ? "bin_interval_e5a_pilot" : "bin_interval_e5a_dual";
+    bin_count = 4;
+    truth_bin = $urandom_range(bin_count - 1, 0);
+    env.axi.max_latency = 600;
+    load_l5();
+    load_e5();
+
+    cfg = new();
+    if (!cfg.randomize() with { log2_w == LOG2_W_MAX; })
+      $fatal(1, "job configuration does not randomize");
+    cfg.mode      = mode;
+    cfg.channel   = (mode == MODE_PILOT);
+    cfg.k         = (mode == MODE_PILOT) ? 5'd20 : 5'd10;
+    cfg.bin_count = 8'(bin_count);
+    cfg.data_set  = SET_E5A_DATA;
+    cfg.pilot_set = SET_E5A_PILOT;
+    cfg.noise_set = SET_NOISE;
+    cfg.plan_bins(-500.0, 500.0 / real'(cfg.k));
+
+    signal = new(e5a_data, e5a_pilot);
+    signal.match_bin(cfg.carrier_word(truth_bin), cfg.rate_word(truth_bin));
+    signal.set_cn0(default_cn0());
+    job = offload_job(tag, 0, cfg, signal, truth_bin, phase_in_window(cfg, 0), $urandom_range(999, 0));
+    env.submit_job(job);
+    env.wait_records(1);
+    check_bin_interval(tag, job, bin_count, 0);
   endtask
 
   // ===========================================================================

@@ -3,6 +3,7 @@
 dv/tb/sbk_tb_if.sv
 dv/tb/sbk_tb_pkg.sv
 dv/checkers/sbk_top_checker.sv
+dv/checkers/sbk_top_known_checker.sv
 dv/checkers/sbk_ingest_checker.sv
 dv/checkers/sbk_wipe_checker.sv
 dv/checkers/sbk_fft_checker.sv

@@ -101,6 +101,12 @@ $(eval $(call top_test,noise_pass_end,rx,noise_pass_end,90,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,counter_clear,ax,counter_clear,91,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,counter_clear,rx,counter_clear,92,SBK_LAYOUT_SIZE))
 
+# A dual job from X in four states, every control output known after reset
+top_test_four_state = $(call sim_test_four_state,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),$(TOP_TB_MODEL),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4) +SBK_KNOWN_OUTPUTS $(6))
+
+$(eval $(call top_test_four_state,four_state,ax,four_state,95,SBK_LAYOUT_SIZE))
+$(eval $(call top_test_four_state,four_state,rx,four_state,96,SBK_LAYOUT_SIZE))
+
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
@@ -139,6 +145,8 @@ ifeq ($(SBK_ACCEPTANCE),1)
 TEST_TIMEOUT := 14400
 $(eval $(call top_test,dual_full,ax,dual_full,31,))
 $(eval $(call top_test,bin_interval,ax,bin_interval,32,))
+$(eval $(call top_test,bin_interval_e5a_dual,ax,bin_interval_e5a_dual,39,))
+$(eval $(call top_test,bin_interval_e5a_pilot,ax,bin_interval_e5a_pilot,40,))
 $(eval $(call top_test,sec_boundary_full,ax,sec_boundary,33,))
 $(eval $(call top_test,code_slip_full,ax,code_slip,34,))
 $(eval $(call top_test,dual_short_full,rx,dual_short,35,))
