@@ -84,6 +84,11 @@ can be left out.
    PLUSARGS  Run-time plusargs
    ========= ===============================================================
 
+A test that starts the whole design from X is added with
+``sim_test_four_state``, which takes the same arguments without DUT::
+
+    $(eval $(call sim_test_four_state,top_rx_four_state,dv/tb/tb_rx.f,tb,96,$(TOP_TB_MODEL),SBK_LAYOUT_SIZE,+SBK_TEST=four_state +SBK_SEED=96 +SBK_KNOWN_OUTPUTS))
+
 A check that is a script, such as a NumPy comparison of a test's dumped
 frames, is added with ``script_test``. It takes the test name, the command,
 run from the repository, and optional prerequisites such as the result of
@@ -113,6 +118,13 @@ values drawn from the test's seed, so nothing can rely on an initial value.
 The testbench part runs in four states. Each test has one fixed seed, and a
 fragment that wants several seeds adds one test per seed with the seed in
 its name.
+
+The four-state tests ``top_ax_four_state`` and ``top_rx_four_state`` run
+without the two-state start, so every register and memory of the design
+starts from X. They require every control output of the top level to be
+known at every core cycle from the end of reset on, and the data buses
+while their valid is high, and compare the job's record with the model.
+The rule and the list of outputs are given in the top testbench's README.
 
 3. Running Tests
 ================
@@ -184,6 +196,10 @@ software reads it from its result ring.
      - stats_statistic_error_short, stats_statistic_error (acceptance)
    * - Use case 1: bin time, offload build
      - top_ax_bin_interval_short, top_ax_bin_interval (acceptance)
+   * - Bin time of E5a jobs, dual at K = 10 and pilot at K = 20, W = 2,048, offload build, measured against no limit
+     - top_ax_bin_interval_e5a_dual, top_ax_bin_interval_e5a_pilot (acceptance)
+   * - Every control output known from the end of reset, design started from X
+     - top_rx_four_state, top_ax_four_state (known issue)
    * - L5 pilot mode, 180 accesses per phase
      - comb_*, model_numpy, top_ax_l5_pilot_k20
    * - Use case 2: pilot mode at K = 20 on the L5 20-chip and E5a 100-chip pilot codes
