@@ -433,6 +433,49 @@ another hypothesis win at the injected phase, in the model and in NumPy
 alike, and the comparison is made on that hypothesis, because the model
 reports only the winning statistic of a phase.
 
+5.3 Bin Time
+------------
+
+The bin time is the worst interval between consecutive bin commits of one
+job of four bins on ``job_bus``, measured at the full size in the offload
+build with W = 2,048 and random AXI read latency up to 600 cycles. Only the
+dual L5 job at ``K = 10`` of use case 1 is held to a figure, the 280,000
+core cycles of the requirements. The requirements state no bin time for the
+E5a jobs, so their tests report the interval and fail only on a record
+mismatch, a missed signal or a missing commit.
+
+Section 5.2 of the unit specification calculates that dual mode at
+``K = 10`` and pilot mode at ``K = 20`` on the E5a 100-chip pilot code take
+20 combiner cycles a phase, which holds the FFT for about ``W c - 3 N / 4 =
+16,384`` cycles a bin. The calculated bin time of the dual E5a job is the
+measured dual L5 bin time, which has the same frames and no hold, plus that
+hold. The calculated bin time of the pilot E5a job is its span of 40 frames
+(327,680 cycles) plus the hold. The measured and calculated figures are
+listed below.
+
+.. table:: Bin time at the full size
+
+   ============================= ========== ======== ========= ========== ========
+   Test                          Mode, K    Measured Hold,     Calculated Limit
+                                                     measured
+   ============================= ========== ======== ========= ========== ========
+   top_ax_bin_interval           Dual L5,   245,850  None      None       280,000
+                                 10
+   top_ax_bin_interval_e5a_dual  Dual E5a,  262,195  16,345    262,234    None
+                                 10
+   top_ax_bin_interval_e5a_pilot Pilot E5a, 344,142  16,462    344,064    None
+                                 20
+   ============================= ========== ======== ========= ========== ========
+
+The figures are in core cycles and were measured by ``make acceptance``
+(each test alone with ``make SBK_ACCEPTANCE=1 test-NAME``). The measured
+hold is the E5a bin time less the dual L5 bin time or the 40-frame span.
+Each measured hold lies within 0.5 % of the calculated 16,384 cycles. The
+last interval of each job is about 8,190 cycles shorter than the others
+and is not the worst. The dual E5a bin time lies below 280,000 cycles,
+although no limit applies to it, while the pilot E5a bin of ``K = 20``,
+which integrates twice as many periods, takes 344,142 cycles.
+
 6. Mutants
 ==========
 
