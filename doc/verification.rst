@@ -84,6 +84,11 @@ can be left out.
    PLUSARGS  Run-time plusargs
    ========= ===============================================================
 
+A test that starts the whole design from X is added with
+``sim_test_four_state``, which takes the same arguments without DUT::
+
+    $(eval $(call sim_test_four_state,top_rx_four_state,dv/tb/tb_rx.f,tb,96,$(TOP_TB_MODEL),SBK_LAYOUT_SIZE,+SBK_TEST=four_state +SBK_SEED=96 +SBK_KNOWN_OUTPUTS))
+
 A check that is a script, such as a NumPy comparison of a test's dumped
 frames, is added with ``script_test``. It takes the test name, the command,
 run from the repository, and optional prerequisites such as the result of
@@ -113,6 +118,13 @@ values drawn from the test's seed, so nothing can rely on an initial value.
 The testbench part runs in four states. Each test has one fixed seed, and a
 fragment that wants several seeds adds one test per seed with the seed in
 its name.
+
+The four-state tests ``top_ax_four_state`` and ``top_rx_four_state`` run
+without the two-state start, so every register and memory of the design
+starts from X. They require every control output of the top level to be
+known at every core cycle from the end of reset on, and the data buses
+while their valid is high, and compare the job's record with the model.
+The rule and the list of outputs are given in the top testbench's README.
 
 3. Running Tests
 ================
@@ -184,6 +196,10 @@ software reads it from its result ring.
      - stats_statistic_error_short, stats_statistic_error (acceptance)
    * - Use case 1: bin time, offload build
      - top_ax_bin_interval_short, top_ax_bin_interval (acceptance)
+   * - Bin time of E5a jobs, dual at K = 10 and pilot at K = 20, W = 2,048, offload build, measured against no limit
+     - top_ax_bin_interval_e5a_dual, top_ax_bin_interval_e5a_pilot (acceptance)
+   * - Every control output known from the end of reset, design started from X
+     - top_rx_four_state, top_ax_four_state (known issue)
    * - L5 pilot mode, 180 accesses per phase
      - comb_*, model_numpy, top_ax_l5_pilot_k20
    * - Use case 2: pilot mode at K = 20 on the L5 20-chip and E5a 100-chip pilot codes
@@ -466,6 +482,48 @@ job ended on the first slot of its turn. With one context the early rule
 has nothing to move. With four, the same 207 spans took 6,707 fewer cycles,
 1.1 % of the run. The boundaries that still idle are those of context 1
 while context 2's early turn is outstanding.
+5.4 Bin Time
+------------
+
+The bin time is the worst interval between consecutive bin commits of one
+job of four bins on ``job_bus``, measured at the full size in the offload
+build with W = 2,048 and random AXI read latency up to 600 cycles. Only the
+dual L5 job at ``K = 10`` of use case 1 is held to a figure, the 280,000
+core cycles of the requirements. The requirements state no bin time for the
+E5a jobs, so their tests report the interval and fail only on a record
+mismatch, a missed signal or a missing commit.
+
+Section 5.2 of the unit specification calculates that dual mode at
+``K = 10`` and pilot mode at ``K = 20`` on the E5a 100-chip pilot code take
+20 combiner cycles a phase, which holds the FFT for about ``W c - 3 N / 4 =
+16,384`` cycles a bin. The calculated bin time of the dual E5a job is the
+measured dual L5 bin time, which has the same frames and no hold, plus that
+hold. The calculated bin time of the pilot E5a job is its span of 40 frames
+(327,680 cycles) plus the hold. The measured and calculated figures are
+listed below.
+
+.. table:: Bin time at the full size
+
+   ============================= ========== ======== ========= ========== ========
+   Test                          Mode, K    Measured Hold,     Calculated Limit
+                                                     measured
+   ============================= ========== ======== ========= ========== ========
+   top_ax_bin_interval           Dual L5,   245,850  None      None       280,000
+                                 10
+   top_ax_bin_interval_e5a_dual  Dual E5a,  262,195  16,345    262,234    None
+                                 10
+   top_ax_bin_interval_e5a_pilot Pilot E5a, 344,142  16,462    344,064    None
+                                 20
+   ============================= ========== ======== ========= ========== ========
+
+The figures are in core cycles and were measured by ``make acceptance``
+(each test alone with ``make SBK_ACCEPTANCE=1 test-NAME``). The measured
+hold is the E5a bin time less the dual L5 bin time or the 40-frame span.
+Each measured hold lies within 0.5 % of the calculated 16,384 cycles. The
+last interval of each job is about 8,190 cycles shorter than the others
+and is not the worst. The dual E5a bin time lies below 280,000 cycles,
+although no limit applies to it, while the pilot E5a bin of ``K = 20``,
+which integrates twice as many periods, takes 344,142 cycles.
 
 6. Mutants
 ==========

@@ -105,6 +105,17 @@ $(eval $(call top_test,counter_clear,rx,counter_clear,92,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,boundary_idle_one,ax,boundary_idle_one,93,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,boundary_idle_four,ax,boundary_idle_four,94,SBK_LAYOUT_SIZE))
 
+# A dual job from X in four states, every control output known after reset
+top_test_four_state = $(call sim_test_four_state,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),$(TOP_TB_MODEL),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4) +SBK_KNOWN_OUTPUTS $(6))
+
+$(eval $(call top_test_four_state,four_state,ax,four_state,95,SBK_LAYOUT_SIZE))
+$(eval $(call top_test_four_state,four_state,rx,four_state,96,SBK_LAYOUT_SIZE))
+
+# M_AXI_ARADDR bits 39:8 are X from the first cycle after reset until the
+# first read burst is issued, with ARVALID low. Every other output is known
+# and the record matches the model.
+KNOWN_FAILING += top_ax_four_state
+
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
@@ -143,6 +154,8 @@ ifeq ($(SBK_ACCEPTANCE),1)
 TEST_TIMEOUT := 14400
 $(eval $(call top_test,dual_full,ax,dual_full,31,))
 $(eval $(call top_test,bin_interval,ax,bin_interval,32,))
+$(eval $(call top_test,bin_interval_e5a_dual,ax,bin_interval_e5a_dual,39,))
+$(eval $(call top_test,bin_interval_e5a_pilot,ax,bin_interval_e5a_pilot,40,))
 $(eval $(call top_test,sec_boundary_full,ax,sec_boundary,33,))
 $(eval $(call top_test,code_slip_full,ax,code_slip,34,))
 $(eval $(call top_test,dual_short_full,rx,dual_short,35,))
