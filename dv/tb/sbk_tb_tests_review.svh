@@ -540,6 +540,23 @@
     checks++;
   endtask
 
+  function longint unsigned header_cycle(int ctx, int job, int bin);
+    foreach (sbk_hub::plane_headers[i])
+      if (sbk_hub::plane_headers[i].tag.ctx == 2'(ctx) && sbk_hub::plane_headers[i].tag.job == 8'(job)
+          && !sbk_hub::plane_headers[i].tag.noise && sbk_hub::plane_headers[i].tag.bin == 8'(bin))
+        return sbk_hub::plane_headers[i].cycle;
+    return 0;
+  endfunction
+
+  function longint unsigned commit_cycle(int ctx, int job, int bin);
+    foreach (sbk_hub::bin_events[i])
+      if (sbk_hub::bin_events[i].tag.ctx == 2'(ctx) && sbk_hub::bin_events[i].tag.job == 8'(job)
+          && !sbk_hub::bin_events[i].tag.noise && sbk_hub::bin_events[i].tag.bin == 8'(bin)
+          && sbk_hub::bin_events[i].commit)
+        return sbk_hub::bin_events[i].cycle;
+    return 0;
+  endfunction
+
   task automatic seen_slots_wait(int count);
     int seen;
     seen = sbk_hub::slots.size();
@@ -550,9 +567,9 @@
   // RING_TAIL and RING_SIZE written between a job end and its ring write
   // ===========================================================================
 
-  // One record is left unread in a ring of two entries. When the next job's
-  // last bin commits, software writes RING_TAIL past the head, RING_TAIL
-  // back by one, or RING_SIZE down to one entry. The ended job's record is
+  // One record is left unread in a ring of two entries. While the next job's
+  // last bin runs, software writes RING_TAIL past the head, RING_TAIL back by
+  // one, or RING_SIZE down to one entry. The ended job's record is
   // still written at RING_HEAD under the size in force, the unread entry
   // keeps its record (the tail parity is chosen so that it lies elsewhere),
   // and a job submitted after the write gets no slot until the registers are
@@ -572,10 +589,11 @@
     bit [31:0]       unused;
     bit              error;
     realtime         written;
-    longint          lead;
+    realtime         offered;
+    longint unsigned written_cycle;
+    longint unsigned committed;
 
     load_l5();
-    measure_period();
     ctx = $urandom_range(CTX - 1, 0);
     if (!offload) capture_slots(ctx, (ctx + 1) % CTX);
     env.rings.setup(ctx, env.rings.base[ctx], 1);
@@ -608,27 +626,41 @@
       writes    = offload ? ring_writes(ctx) : 0;
       true_tail = env.rings.tail[ctx];
 
-      // the register write lands as the job's last bin commits
+      // The register write starts when the last bin's header reaches the
+      // combiner. That bin still has its last inverse frame to issue, so the
+      // job cannot end, nor its record arrive, before the write completes.
       job = short_job($sformatf("tail_rewrite_%0d", step), ctx, 1, 1, 1'b1);
+      offered = sbk_hub::record_offered[ctx];
       env.submit_job(job);
       jobs.push_back(job);
-      while (sbk_scoreboard::committed_bins(job) == 0) @(posedge env.sys.core_clk);
-      written = $realtime + core_period;
+      while (header_cycle(ctx, job.number, int'(job.cfg.bin_count) - 1) == 0) @(posedge env.sys.core_clk);
       case (step)
         0: env.apb.transfer(1'b1, ctx_reg(ctx, CTX_RING_TAIL), 32'(true_tail + 16'd2 + 16'($urandom_range(8, 1))),
                             unused, error, 1'b1);
         1: env.apb.transfer(1'b1, ctx_reg(ctx, CTX_RING_TAIL), 32'(true_tail - 16'd1), unused, error, 1'b1);
         default: env.apb.transfer(1'b1, ctx_reg(ctx, CTX_RING_SIZE), 32'd0, unused, error, 1'b1);
       endcase
+      written       = $realtime;
+      written_cycle = sbk_hub::core_cycle;
       if (error) `SBK_ERROR(("ring_tail_rewrite: step %0d write completed with PSLVERR", step));
       late = short_job($sformatf("tail_late_%0d", step), ctx, 1, 1, 1'b1);
       env.submit_job(late);
       jobs.push_back(late);
       sched_cycles(6000);
-      lead = longint'((sbk_hub::record_offered[ctx] - written) / core_period);
+      committed = commit_cycle(ctx, job.number, int'(job.cfg.bin_count) - 1);
       env.rings.read_head(ctx, head);
-      $display("[%0t] ring_tail_rewrite: step %0d, register write %0d cycles before the record was offered, RING_HEAD %0d",
-               $time, step, lead, head);
+      $display("[%0t] ring_tail_rewrite: step %0d, register write completed at cycle %0d, last bin committed at %0d, RING_HEAD %0d",
+               $time, step, written_cycle, committed, head);
+
+      // the observed order must be write, job end, record
+      if (committed == 0)
+        `SBK_ERROR(("ring_tail_rewrite: step %0d, the job's last bin did not commit within 6,000 cycles", step));
+      else if (written_cycle >= committed)
+        `SBK_ERROR(("ring_tail_rewrite: step %0d, the register write completed at cycle %0d, not before the job end at %0d, so the case was not reached",
+                    step, written_cycle, committed));
+      if (sbk_hub::record_offered[ctx] != offered && sbk_hub::record_offered[ctx] <= written)
+        `SBK_ERROR(("ring_tail_rewrite: step %0d, the record was offered before the register write completed, so the case was not reached",
+                    step));
 
       // the ended job's record is written at the head, or waits, and the
       // unread entry stays
