@@ -108,6 +108,7 @@ module sbk_tb_kill_monitor
 
   always @(posedge clk) begin
     if (rst_n === 1'b1 && valid === 1'b1) begin
+      entry.cycle     = sbk_tb_pkg::sbk_hub::core_cycle;
       entry.tag       = tag;
       entry.whole_job = whole_job;
       sbk_tb_pkg::sbk_hub::kills.push_back(entry);

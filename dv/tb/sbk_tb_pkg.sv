@@ -123,8 +123,9 @@ package sbk_tb_pkg;
   } sbk_bin_event_t;
 
   typedef struct {
-    sbk_tag_t tag;
-    bit       whole_job;
+    longint unsigned cycle;
+    sbk_tag_t        tag;
+    bit              whole_job;
   } sbk_kill_t;
 
   typedef struct {

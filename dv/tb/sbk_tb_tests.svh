@@ -123,6 +123,7 @@ class sbk_test_runner;
       "timeout_cases":   test_timeout_cases();
       "noise_pass_end":  test_noise_pass_end();
       "counter_clear":   test_counter_clear();
+      "kill_offsets":    test_kill_offsets();
       "false_alarm":     test_false_alarm();
       default:           $fatal(1, "unknown test %s", name);
     endcase
@@ -1469,6 +1470,7 @@ class sbk_test_runner;
 `include "sbk_tb_tests_sched.svh"
 `include "sbk_tb_tests_regs.svh"
 `include "sbk_tb_tests_review.svh"
+`include "sbk_tb_tests_kill.svh"
 
   // ===========================================================================
   // Single-channel, exhaustive and full-code-space tests

@@ -101,6 +101,12 @@ $(eval $(call top_test,noise_pass_end,rx,noise_pass_end,90,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,counter_clear,ax,counter_clear,91,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,counter_clear,rx,counter_clear,92,SBK_LAYOUT_SIZE))
 
+# Priority kills after a discard, every cycle to 24 and every 8 to 200
+$(eval $(call top_test,kill_offsets,ax,kill_offsets,93,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=0 +SBK_KILL_LAST=12))
+$(eval $(call top_test,kill_offsets_mid,ax,kill_offsets,94,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=13 +SBK_KILL_LAST=24))
+$(eval $(call top_test,kill_offsets_wide,ax,kill_offsets,95,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=32 +SBK_KILL_LAST=112 +SBK_KILL_STEP=8))
+$(eval $(call top_test,kill_offsets_far,ax,kill_offsets,96,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=120 +SBK_KILL_LAST=200 +SBK_KILL_STEP=8))
+
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
@@ -147,4 +153,14 @@ $(eval $(call top_test,full_space_joined_full,rx,full_space_joined,38,))
 $(eval $(call top_test,cold_start_engine,ax,cold_start,51,,+SBK_TRIALS=4 +SBK_ENGINE_TRIALS=4))
 $(eval $(call top_test,cold_start_model,ax,cold_start,52,,+SBK_TRIALS=100 +SBK_ENGINE_TRIALS=0))
 $(eval $(call top_test,false_alarm_full,ax,false_alarm,61,,+SBK_JOBS=4 +SBK_BINS=8))
+
+# Priority kills at every cycle from 0 to 200 after a discard, in eight parts
+$(eval $(call top_test,kill_offsets_sweep_0,ax,kill_offsets,101,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=0 +SBK_KILL_LAST=24))
+$(eval $(call top_test,kill_offsets_sweep_1,ax,kill_offsets,102,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=25 +SBK_KILL_LAST=49))
+$(eval $(call top_test,kill_offsets_sweep_2,ax,kill_offsets,103,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=50 +SBK_KILL_LAST=74))
+$(eval $(call top_test,kill_offsets_sweep_3,ax,kill_offsets,104,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=75 +SBK_KILL_LAST=99))
+$(eval $(call top_test,kill_offsets_sweep_4,ax,kill_offsets,105,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=100 +SBK_KILL_LAST=124))
+$(eval $(call top_test,kill_offsets_sweep_5,ax,kill_offsets,106,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=125 +SBK_KILL_LAST=149))
+$(eval $(call top_test,kill_offsets_sweep_6,ax,kill_offsets,107,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=150 +SBK_KILL_LAST=174))
+$(eval $(call top_test,kill_offsets_sweep_7,ax,kill_offsets,108,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=175 +SBK_KILL_LAST=200))
 endif

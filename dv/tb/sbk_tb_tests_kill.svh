@@ -1,0 +1,289 @@
+// =============================================================================
+// sbk_tb_tests_kill.svh : priority kills placed after a discard
+// =============================================================================
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  localparam int KILL_DISCARDING = 0;
+  localparam int KILL_URGENT     = 1;
+  localparam int KILL_BACKGROUND = 2;
+
+  function void show_timeline(longint unsigned from_cycle, longint unsigned to_cycle);
+    foreach (sbk_hub::slots[i])
+      if (sbk_hub::slots[i].cycle >= from_cycle && sbk_hub::slots[i].cycle <= to_cycle)
+        $display("  %0d slot ctx %0d job %0d %s %0d%s%s", sbk_hub::slots[i].cycle, sbk_hub::slots[i].tag.ctx,
+                 sbk_hub::slots[i].tag.job, sbk_hub::slots[i].tag.noise ? "noise" : "bin", sbk_hub::slots[i].tag.bin,
+                 sbk_hub::slots[i].safe ? " safe" : "", sbk_hub::slots[i].new_job ? " new" : "");
+    foreach (sbk_hub::kills[i])
+      if (sbk_hub::kills[i].cycle >= from_cycle && sbk_hub::kills[i].cycle <= to_cycle)
+        $display("  %0d kill ctx %0d job %0d bin %0d%s", sbk_hub::kills[i].cycle, sbk_hub::kills[i].tag.ctx,
+                 sbk_hub::kills[i].tag.job, sbk_hub::kills[i].tag.bin, sbk_hub::kills[i].whole_job ? " whole" : "");
+    foreach (sbk_hub::bin_events[i])
+      if (sbk_hub::bin_events[i].cycle >= from_cycle && sbk_hub::bin_events[i].cycle <= to_cycle)
+        $display("  %0d %s ctx %0d job %0d %s %0d", sbk_hub::bin_events[i].cycle,
+                 sbk_hub::bin_events[i].commit ? "commit" : "discard", sbk_hub::bin_events[i].tag.ctx,
+                 sbk_hub::bin_events[i].tag.job, sbk_hub::bin_events[i].tag.noise ? "noise" : "bin",
+                 sbk_hub::bin_events[i].tag.bin);
+    foreach (sbk_hub::plane_headers[i])
+      if (sbk_hub::plane_headers[i].cycle >= from_cycle && sbk_hub::plane_headers[i].cycle <= to_cycle)
+        $display("  %0d header ctx %0d job %0d %s %0d", sbk_hub::plane_headers[i].cycle,
+                 sbk_hub::plane_headers[i].tag.ctx, sbk_hub::plane_headers[i].tag.job,
+                 sbk_hub::plane_headers[i].tag.noise ? "noise" : "bin", sbk_hub::plane_headers[i].tag.bin);
+  endfunction
+
+  // Draws the interferer until the model retries the wanted bin alone, or
+  // retries nothing when no bin is wanted
+  function bit wanted_retries(sbk_job job, int wanted_bin);
+    int noise_retries;
+    bit retried[$];
+    bit wanted;
+    void'(model_retries(job, noise_retries, retried));
+    wanted = (noise_retries == 0);
+    foreach (retried[b]) wanted &= (retried[b] == (b == wanted_bin));
+    return wanted;
+  endfunction
+
+  // Dual L5 job whose bin end comes late after its last frame, because the
+  // combiner takes 10 cycles a phase over a window of W_MAX phases
+  function sbk_job slow_discard_job(string tag, int ctx, int k, int bin_count, int wanted_bin);
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    real        step_hz;
+
+    step_hz = 500.0 / 3.0;
+    for (int attempt = 0; attempt < 80; attempt++) begin
+      cfg = l5_dual_cfg(k, LOG2_W_MAX, bin_count, -500.0);
+      cfg.plan_bins(-500.0, step_hz);
+      signal = l5_signal(cfg, 0, default_cn0());
+      signal.cw_amplitude = 1.0 + 0.05 * $urandom_range(60, 0);
+      signal.cw_hz        = -500.0 + step_hz * wanted_bin + 500.0 * $urandom_range(7, 4);
+      job = offload_job(tag, ctx, cfg, signal, 0, phase_in_window(cfg, 0), $urandom_range(199, 0));
+      job.truth.valid  = 1'b0;
+      job.expect_retry = 1'b1;
+      if (wanted_retries(job, wanted_bin)) return job;
+    end
+    $fatal(1, "%s: no interferer in 80 draws made the model retry bin %0d alone", tag, wanted_bin);
+    return null;
+  endfunction
+
+  // Pilot L5 job of one-block bins. Bins 3/11 of a 500 Hz line apart put
+  // only the wanted bin and the one eleven above it on the interferer's line.
+  function sbk_job background_job(string tag, int ctx, int bin_count, int wanted_bin);
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    sbk_job     job;
+    real        step_hz;
+
+    step_hz = 500.0 * 3.0 / 11.0;
+    for (int attempt = 0; attempt < 80; attempt++) begin
+      cfg = pilot_cfg(1, bin_count, -1500.0);
+      cfg.plan_bins(-1500.0, step_hz);
+      signal = l5_signal(cfg, 0, default_cn0());
+      if (wanted_bin >= 0) begin
+        signal.cw_amplitude = 1.0 + 0.05 * $urandom_range(80, 0);
+        signal.cw_hz        = -1500.0 + step_hz * wanted_bin + 500.0 * $urandom_range(7, 4);
+      end
+      job = offload_job(tag, ctx, cfg, signal, 0, phase_in_window(cfg, 0), $urandom_range(99, 0));
+      job.truth.valid  = 1'b0;
+      job.expect_retry = (wanted_bin >= 0);
+      if (wanted_retries(job, wanted_bin)) return job;
+    end
+    $fatal(1, "%s: no interferer in 80 draws made the model retry bin %0d alone", tag, wanted_bin);
+    return null;
+  endfunction
+
+  // SUBMIT of two staged descriptors in consecutive transfers, so that a
+  // replay starts both jobs in the same cycles
+  task automatic submit_together(sbk_job first_job, sbk_job second_job);
+    sbk_job    pair[2];
+    bit [31:0] unused;
+    bit [31:0] status;
+    bit        error;
+
+    pair[0] = first_job;
+    pair[1] = second_job;
+    foreach (pair[p]) env.write_descriptor(pair[p].ctx, pair[p].cfg);
+    foreach (pair[p]) begin
+      pair[p].number       = env.next_job[pair[p].ctx];
+      pair[p].submit_cycle = sbk_hub::core_cycle;
+      env.apb.transfer(1'b1, ctx_reg(pair[p].ctx, CTX_SUBMIT), 32'($urandom), unused, error, 1'b1);
+      if (error) `SBK_ERROR(("%s: ctx %0d submission refused with PSLVERR", name, pair[p].ctx));
+      env.sb.expect_job(pair[p]);
+      env.next_job[pair[p].ctx]++;
+    end
+    foreach (pair[p]) begin
+      env.apb.read_ok(ctx_reg(pair[p].ctx, CTX_SUBMIT_STAT), status);
+      if (status[3:0] != SUBMIT_ACCEPTED || status[15:8] != 8'(pair[p].number))
+        `SBK_ERROR(("%s: SUBMIT_STATUS 0x%08h, expected job %0d accepted", name, status, pair[p].number));
+    end
+  endtask
+
+  // First kill from a cycle on that names a bin of the job
+  function int kill_of(int ctx, int job, int bin_count, longint unsigned from_cycle);
+    foreach (sbk_hub::kills[i])
+      if (sbk_hub::kills[i].cycle >= from_cycle && sbk_hub::kills[i].tag.ctx == 2'(ctx)
+          && sbk_hub::kills[i].tag.job == 8'(job) && !sbk_hub::kills[i].whole_job
+          && !sbk_hub::kills[i].tag.noise && int'(sbk_hub::kills[i].tag.bin) < bin_count)
+        return i;
+    return -1;
+  endfunction
+
+  function longint unsigned safe_slot_cycle(int ctx, int job, int bin);
+    foreach (sbk_hub::slots[i])
+      if (sbk_hub::slots[i].tag.ctx == 2'(ctx) && sbk_hub::slots[i].tag.job == 8'(job)
+          && !sbk_hub::slots[i].tag.noise && sbk_hub::slots[i].tag.bin == 8'(bin) && sbk_hub::slots[i].safe)
+        return sbk_hub::slots[i].cycle;
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Priority kill at each offset after a discard
+  // ===========================================================================
+
+  // Context 0 runs a dual job whose bin 0 is discarded. Its bin end comes
+  // late, while context 2 runs a one-block pilot bin whose inverse frame
+  // waits for the combiner and whose next bin is held speculatively. A
+  // priority job of context 1 is submitted so that its kill of that bin
+  // lands the wanted number of cycles after the discard on job_bus. Context
+  // 2's job also overflows on the bin whose end falls while the rerun of
+  // context 0's bin is in flight. Every run replays the same descriptors and
+  // snapshots with fixed read timing, so it repeats cycle for cycle, and a
+  // landing that misses its offset is corrected and run again.
+  task automatic test_kill_offsets();
+    localparam int ATTEMPTS = 4;
+    sbk_job          discarding;
+    sbk_job          background;
+    sbk_job          jobs[2];
+    sbk_job          urgent;
+    int              offsets[$];
+    int              first_offset;
+    int              last_offset;
+    int              step;
+    int              second_bin;
+    int              latency;
+    int              landing;
+    int              index;
+    int              missed[$];
+    int              second_hits;
+    int              runs;
+    longint unsigned first;
+    longint unsigned discard_offset;
+    longint unsigned discarded;
+    longint unsigned setup;
+    longint unsigned started;
+    longint unsigned rerun;
+    longint unsigned rerun_commit;
+    longint unsigned second;
+    bit              landed;
+
+    if (!offload) $fatal(1, "kill_offsets runs in the offload build");
+    if (!$value$plusargs("SBK_KILL_FIRST=%d", first_offset)) first_offset = 0;
+    if (!$value$plusargs("SBK_KILL_LAST=%d", last_offset)) last_offset = 24;
+    if (!$value$plusargs("SBK_KILL_STEP=%d", step)) step = 1;
+    if (!$value$plusargs("SBK_SECOND_BIN=%d", second_bin)) second_bin = 6;
+    for (int d = first_offset; d <= last_offset; d += step) offsets.push_back(d);
+
+    // fixed read timing and ring writes, so that runs repeat
+    env.axi.min_latency       = 200;
+    env.axi.max_latency       = 200;
+    env.axi.arready_percent   = 100;
+    env.axi.rgap_percent      = 0;
+    env.axi.awready_percent   = 100;
+    env.axi.wready_percent    = 100;
+    env.axi.bvalid_percent    = 100;
+    env.axi.max_write_latency = 1;
+    load_l5();
+    set_setup(KILL_DISCARDING, 1, 1'b0);
+    set_setup(KILL_URGENT, 1, 1'b1);
+    set_setup(KILL_BACKGROUND, 4, 1'b0);
+
+    discarding = slow_discard_job("kill_discarding", KILL_DISCARDING, 6, 1, 0);
+    background = background_job("kill_background", KILL_BACKGROUND, 8, second_bin);
+
+    // calibration: the discard's cycle after the first slot of context 0
+    jobs[0] = replay_job("kill_calibration_0", discarding);
+    jobs[1] = replay_job("kill_calibration_2", background);
+    submit_together(jobs[0], jobs[1]);
+    env.wait_records(2);
+    first          = first_slot_cycle(KILL_DISCARDING, jobs[0].number);
+    discarded      = discard_cycle(KILL_DISCARDING, jobs[0].number, 0, 1'b0);
+    discard_offset = discarded - first;
+    $display("[%0t] kill_offsets: bin 0 discarded %0d cycles after the first slot", $time, discard_offset);
+    if (discarded == 0) $fatal(1, "kill_offsets: the calibration run discarded no bin");
+    show_timeline(discarded - 6000, discarded + 3000);
+
+    latency     = 28;
+    second_hits = 0;
+    runs        = 0;
+    foreach (offsets[o]) begin
+      landed = 1'b0;
+      for (int attempt = 0; attempt < ATTEMPTS && !landed; attempt++) begin
+        jobs[0] = replay_job($sformatf("kill_%0d_%0d_discarding", offsets[o], attempt), discarding);
+        jobs[1] = replay_job($sformatf("kill_%0d_%0d_background", offsets[o], attempt), background);
+        urgent  = short_job($sformatf("kill_%0d_%0d_urgent", offsets[o], attempt), KILL_URGENT, 1, 1, 1'b1);
+        env.write_descriptor(KILL_URGENT, urgent.cfg);
+        submit_together(jobs[0], jobs[1]);
+        wait_first_slot(KILL_DISCARDING, jobs[0].number, 400000, first);
+        wait_until(first + discard_offset + longint'(offsets[o] - latency));
+        submit_staged(urgent, setup);
+        wait_first_slot(KILL_URGENT, urgent.number, 400000, started);
+        env.wait_records(3);
+        runs++;
+
+        // landing of the priority kill against the discard on job_bus
+        discarded = discard_cycle(KILL_DISCARDING, jobs[0].number, 0, 1'b0);
+        index     = kill_of(KILL_BACKGROUND, jobs[1].number, int'(background.cfg.bin_count), setup);
+        if (discarded == 0) begin
+          `SBK_ERROR(("kill_offsets: offset %0d, run %0d has no discard of bin 0", offsets[o], attempt));
+          continue;
+        end
+        if (index < 0 || sbk_hub::kills[index].cycle > started) begin
+          $display("[%0t] kill_offsets: offset %0d attempt %0d, submission %0d cycles from the discard killed no bin",
+                   $time, offsets[o], attempt, longint'(setup) - longint'(discarded));
+          show_timeline(discarded - 3000, started);
+          continue;
+        end
+        landing = int'(longint'(sbk_hub::kills[index].cycle) - longint'(discarded));
+        $display("[%0t] kill_offsets: offset %0d attempt %0d, SUBMIT %0d cycles from the discard, kill of ctx %0d bin %0d %0d cycles after it, priority slot %0d cycles later",
+                 $time, offsets[o], attempt, longint'(setup) - longint'(discarded), KILL_BACKGROUND,
+                 sbk_hub::kills[index].tag.bin, landing, started - setup);
+        latency += landing - offsets[o];
+        landed = (landing == offsets[o]);
+
+        // records, retry order and the priority start
+        foreach (jobs[j])
+          if (!jobs[j].matched)
+            `SBK_ERROR(("kill_offsets: offset %0d, record of %s differs from the model", offsets[o], jobs[j].name));
+        if (!urgent.matched)
+          `SBK_ERROR(("kill_offsets: offset %0d, record of %s differs from the model", offsets[o], urgent.name));
+        if (jobs[0].got[0][19:16] != STATUS_OK || jobs[0].got[0][31:24] != 8'd1)
+          `SBK_ERROR(("kill_offsets: offset %0d, the discarding job ended with status %0d and %0d retries",
+                      offsets[o], jobs[0].got[0][19:16], jobs[0].got[0][31:24]));
+        // the retry check reads the model's run of this job
+        void'(wanted_retries(jobs[0], 0));
+        check_retry_order(jobs[0]);
+        if (kept_slots_between(KILL_URGENT, setup, started) > 1)
+          `SBK_ERROR(("kill_offsets: offset %0d, %0d other slots that were not killed before the priority job",
+                      offsets[o], kept_slots_between(KILL_URGENT, setup, started)));
+
+        // a discard of context 2 while the rerun of bin 0 is in flight
+        rerun        = safe_slot_cycle(KILL_DISCARDING, jobs[0].number, 0);
+        rerun_commit = commit_cycle(KILL_DISCARDING, jobs[0].number, 0);
+        second       = discard_cycle(KILL_BACKGROUND, jobs[1].number, second_bin, 1'b0);
+        if (second_bin >= 0) begin
+          if (second > rerun && second < rerun_commit) second_hits++;
+          else `SBK_ERROR(("kill_offsets: offset %0d, ctx %0d discarded bin %0d at cycle %0d, outside the rerun from %0d to %0d",
+                           offsets[o], KILL_BACKGROUND, second_bin, second, rerun, rerun_commit));
+        end
+      end
+      if (!landed) missed.push_back(offsets[o]);
+      checks++;
+    end
+
+    $display("[%0t] kill_offsets: %0d offsets from %0d to %0d in steps of %0d, %0d runs, %0d second discards in a rerun, %0d offsets missed",
+             $time, offsets.size(), first_offset, last_offset, step, runs, second_hits, missed.size());
+    foreach (missed[m]) `SBK_ERROR(("kill_offsets: no priority kill landed %0d cycles after the discard", missed[m]));
+  endtask
