@@ -280,8 +280,10 @@ software reads it from its result ring.
      - top_ax_priority_offsets
    * - 4:2:1:1 shares with a full ring, a held context and write latency up to 600 cycles
      - top_ax_share_hold
-   * - RING_TAIL past the head or behind the tail, and RING_SIZE shrunk, between a job end and its ring write
+   * - RING_TAIL past the head or behind the tail, and RING_SIZE shrunk, while a job's last bin runs, the write completing before the job end and the record
      - top_ax_ring_tail_rewrite, top_rx_ring_tail_rewrite
+   * - Priority kill of a speculative bin at every offset from 0 to 200 cycles after a discard, a second discard while the first rerun is in flight, records bit-exact
+     - top_ax_kill_offsets, _mid, _wide and _far (0 to 24 every cycle, 32 to 200 every 8), top_ax_kill_offsets_sweep_0 to _7 (acceptance, every cycle)
    * - Timeout behind a full ring, against an abort and while held
      - top_ax_timeout_cases
    * - Abort, timeout and read error before the noise pass commits, records word for word
