@@ -124,6 +124,7 @@ class sbk_test_runner;
       "noise_pass_end":  test_noise_pass_end();
       "counter_clear":   test_counter_clear();
       "kill_offsets":    test_kill_offsets();
+      "kill_own_context": test_kill_own_context();
       "false_alarm":     test_false_alarm();
       default:           $fatal(1, "unknown test %s", name);
     endcase

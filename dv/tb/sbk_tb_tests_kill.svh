@@ -287,3 +287,125 @@
              $time, offsets.size(), first_offset, last_offset, step, runs, second_hits, missed.size());
     foreach (missed[m]) `SBK_ERROR(("kill_offsets: no priority kill landed %0d cycles after the discard", missed[m]));
   endtask
+
+
+  // ===========================================================================
+  // Priority arrivals around a discard in the discarding context
+  // ===========================================================================
+
+  // Context 0 (weight 4) runs a four-bin dual job of two-block bins, so its
+  // bin 3 is held speculatively when bin 1 is discarded. A priority job of
+  // context 1 is submitted at every cycle of a range around the calibration
+  // run's discard, which moves its kill of bin 3 up to the discard and then
+  // past it, where the discard's own kill has taken bin 3 and the priority
+  // job waits for the rerun. A kill just before the discard delays the
+  // discard by a few cycles, so the placement is not corrected against the
+  // discard that each run observes. All records must match the model.
+  task automatic test_kill_own_context();
+    sbk_job          discarding;
+    sbk_job          job;
+    sbk_job          urgent;
+    int              first_offset;
+    int              last_offset;
+    int              closest;
+    int              landing;
+    int              after;
+    longint unsigned first;
+    longint unsigned discard_offset;
+    longint unsigned discarded;
+    longint unsigned setup;
+    longint unsigned started;
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    real             step_hz;
+
+    if (!offload) $fatal(1, "kill_own_context runs in the offload build");
+    if (!$value$plusargs("SBK_KILL_FIRST=%d", first_offset)) first_offset = -36;
+    if (!$value$plusargs("SBK_KILL_LAST=%d", last_offset)) last_offset = 4;
+
+    env.axi.min_latency       = 200;
+    env.axi.max_latency       = 200;
+    env.axi.arready_percent   = 100;
+    env.axi.rgap_percent      = 0;
+    env.axi.awready_percent   = 100;
+    env.axi.wready_percent    = 100;
+    env.axi.bvalid_percent    = 100;
+    env.axi.max_write_latency = 1;
+    load_l5();
+    set_setup(KILL_DISCARDING, 4, 1'b0);
+    set_setup(KILL_URGENT, 1, 1'b1);
+
+    // interferer on bin 1 alone
+    step_hz    = 500.0 / 3.0;
+    discarding = null;
+    for (int attempt = 0; attempt < 80 && discarding == null; attempt++) begin
+      cfg = l5_dual_cfg(2, LOG2_W_MIN, 4, -500.0);
+      cfg.plan_bins(-500.0, step_hz);
+      signal = l5_signal(cfg, 0, default_cn0());
+      signal.cw_amplitude = 1.0 + 0.05 * $urandom_range(60, 0);
+      signal.cw_hz        = -500.0 + step_hz + 500.0 * $urandom_range(7, 4);
+      job = offload_job("own_discarding", KILL_DISCARDING, cfg, signal, 0, phase_in_window(cfg, 0),
+                        $urandom_range(199, 0));
+      job.truth.valid  = 1'b0;
+      job.expect_retry = 1'b1;
+      if (wanted_retries(job, 1)) discarding = job;
+    end
+    if (discarding == null) $fatal(1, "kill_own_context: no interferer in 80 draws made the model retry bin 1 alone");
+
+    // calibration
+    job = replay_job("own_calibration", discarding);
+    env.submit_job(job);
+    env.wait_records(1);
+    first          = first_slot_cycle(KILL_DISCARDING, job.number);
+    discarded      = discard_cycle(KILL_DISCARDING, job.number, 1, 1'b0);
+    discard_offset = discarded - first;
+    if (discarded == 0) $fatal(1, "kill_own_context: the calibration run discarded no bin");
+    show_timeline(discarded - 8000, discarded + 20);
+
+    closest = 1 << 30;
+    after   = 0;
+    for (int d = first_offset; d <= last_offset; d++) begin
+      job    = replay_job($sformatf("own_%0d", d), discarding);
+      urgent = short_job($sformatf("own_urgent_%0d", d), KILL_URGENT, 1, 1, 1'b1);
+      env.write_descriptor(KILL_URGENT, urgent.cfg);
+      env.submit_job(job);
+      wait_first_slot(KILL_DISCARDING, job.number, 200000, first);
+      wait_until(first + discard_offset + longint'(d));
+      submit_staged(urgent, setup);
+      wait_first_slot(KILL_URGENT, urgent.number, 400000, started);
+      env.wait_records(2);
+
+      // last kill of context 0 before the discard, which only the
+      // priority job can have sent
+      discarded = discard_cycle(KILL_DISCARDING, job.number, 1, 1'b0);
+      if (setup >= discarded) after++;
+      landing   = 1 << 30;
+      foreach (sbk_hub::kills[i])
+        if (sbk_hub::kills[i].cycle >= setup && sbk_hub::kills[i].cycle < discarded
+            && sbk_hub::kills[i].tag.ctx == 2'(KILL_DISCARDING) && sbk_hub::kills[i].tag.job == 8'(job.number))
+          landing = int'(longint'(sbk_hub::kills[i].cycle) - longint'(discarded));
+      if (landing != 1 << 30 && -landing < closest) closest = -landing;
+      $display("[%0t] kill_own_context: SUBMIT %0d cycles from the discard, %s, priority slot %0d cycles later",
+               $time, longint'(setup) - longint'(discarded),
+               (landing == 1 << 30) ? "no kill before the discard" : $sformatf("last kill %0d cycles before it", -landing),
+               started - setup);
+
+      if (discarded == 0) `SBK_ERROR(("kill_own_context: run %0d had no discard of bin 1", d));
+      if (!job.matched || !urgent.matched)
+        `SBK_ERROR(("kill_own_context: submission at %0d, a record differs from the model", d));
+      if (job.got[0][19:16] != STATUS_OK || job.got[0][31:24] != 8'd1)
+        `SBK_ERROR(("kill_own_context: submission at %0d, the job ended with status %0d and %0d retries", d,
+                    job.got[0][19:16], job.got[0][31:24]));
+      void'(wanted_retries(job, 1));
+      check_retry_order(job);
+      if (kept_slots_between(KILL_URGENT, setup, started) > 1)
+        `SBK_ERROR(("kill_own_context: submission at %0d, %0d other slots that were not killed before the priority job",
+                    d, kept_slots_between(KILL_URGENT, setup, started)));
+      checks++;
+    end
+    $display("[%0t] kill_own_context: closest priority kill %0d cycles before the discard, %0d submissions after it",
+             $time, closest, after);
+    if (after == 0) `SBK_ERROR(("kill_own_context: no submission came after the discard"));
+    if (closest > 4)
+      `SBK_ERROR(("kill_own_context: no priority kill came within 4 cycles before the discard, closest %0d", closest));
+  endtask
