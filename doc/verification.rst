@@ -284,6 +284,8 @@ software reads it from its result ring.
      - top_ax_ring_tail_rewrite, top_rx_ring_tail_rewrite
    * - Priority kill of a speculative bin at every offset from 0 to 200 cycles after a discard, a second discard while the first rerun is in flight, records bit-exact
      - top_ax_kill_offsets, _mid, _wide and _far (0 to 24 every cycle, 32 to 200 every 8), top_ax_kill_offsets_sweep_0 to _7 (acceptance, every cycle)
+   * - Priority arrival at every cycle around a discard in the discarding context, its kill landing up to the discard
+     - top_ax_kill_own_context
    * - Timeout behind a full ring, against an abort and while held
      - top_ax_timeout_cases
    * - Abort, timeout and read error before the noise pass commits, records word for word
