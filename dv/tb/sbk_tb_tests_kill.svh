@@ -9,6 +9,7 @@
   localparam int KILL_DISCARDING = 0;
   localparam int KILL_URGENT     = 1;
   localparam int KILL_BACKGROUND = 2;
+  localparam int KILL_BIN        = 1;
 
   function void show_timeline(longint unsigned from_cycle, longint unsigned to_cycle);
     foreach (sbk_hub::slots[i])
@@ -52,6 +53,8 @@
     sbk_signal  signal;
     sbk_job     job;
     real        step_hz;
+    int         noise_retries;
+    bit         retried[$];
 
     step_hz = 500.0 / 3.0;
     for (int attempt = 0; attempt < 80; attempt++) begin
@@ -64,20 +67,24 @@
       job.truth.valid  = 1'b0;
       job.expect_retry = 1'b1;
       if (wanted_retries(job, wanted_bin)) return job;
+      $display("[%0t] %s: interferer %0.2f at %0.0f Hz, model retries %0d", $time, tag, signal.cw_amplitude,
+               signal.cw_hz, model_retries(job, noise_retries, retried));
     end
     $fatal(1, "%s: no interferer in 80 draws made the model retry bin %0d alone", tag, wanted_bin);
     return null;
   endfunction
 
-  // Pilot L5 job of one-block bins. Bins 3/11 of a 500 Hz line apart put
-  // only the wanted bin and the one eleven above it on the interferer's line.
+  // Pilot L5 job of one-block bins. Bins 200 Hz apart keep the other bins
+  // of a job of up to six at least 100 Hz off the interferer's 500 Hz lines.
   function sbk_job background_job(string tag, int ctx, int bin_count, int wanted_bin);
     sbk_job_cfg cfg;
     sbk_signal  signal;
     sbk_job     job;
     real        step_hz;
+    int         noise_retries;
+    bit         retried[$];
 
-    step_hz = 500.0 * 3.0 / 11.0;
+    step_hz = 200.0;
     for (int attempt = 0; attempt < 80; attempt++) begin
       cfg = pilot_cfg(1, bin_count, -1500.0);
       cfg.plan_bins(-1500.0, step_hz);
@@ -90,6 +97,9 @@
       job.truth.valid  = 1'b0;
       job.expect_retry = (wanted_bin >= 0);
       if (wanted_retries(job, wanted_bin)) return job;
+      void'(model_retries(job, noise_retries, retried));
+      $display("[%0t] %s: interferer %0.2f at %0.0f Hz, model retries noise %0d, bin %0d %0d", $time, tag,
+               signal.cw_amplitude, signal.cw_hz, noise_retries, wanted_bin, retried[wanted_bin]);
     end
     $fatal(1, "%s: no interferer in 80 draws made the model retry bin %0d alone", tag, wanted_bin);
     return null;
@@ -143,7 +153,7 @@
   // Priority kill at each offset after a discard
   // ===========================================================================
 
-  // Context 0 runs a dual job whose bin 0 is discarded. Its bin end comes
+  // Context 0 runs a dual job whose bin 1 is discarded. Its bin end comes
   // late, while context 2 runs a one-block pilot bin whose inverse frame
   // waits for the combiner and whose next bin is held speculatively. A
   // priority job of context 1 is submitted so that its kill of that bin
@@ -183,7 +193,7 @@
     if (!$value$plusargs("SBK_KILL_FIRST=%d", first_offset)) first_offset = 0;
     if (!$value$plusargs("SBK_KILL_LAST=%d", last_offset)) last_offset = 24;
     if (!$value$plusargs("SBK_KILL_STEP=%d", step)) step = 1;
-    if (!$value$plusargs("SBK_SECOND_BIN=%d", second_bin)) second_bin = 6;
+    if (!$value$plusargs("SBK_SECOND_BIN=%d", second_bin)) second_bin = 4;
     for (int d = first_offset; d <= last_offset; d += step) offsets.push_back(d);
 
     // fixed read timing and ring writes, so that runs repeat
@@ -198,10 +208,10 @@
     load_l5();
     set_setup(KILL_DISCARDING, 1, 1'b0);
     set_setup(KILL_URGENT, 1, 1'b1);
-    set_setup(KILL_BACKGROUND, 4, 1'b0);
+    set_setup(KILL_BACKGROUND, 2, 1'b0);
 
-    discarding = slow_discard_job("kill_discarding", KILL_DISCARDING, 6, 1, 0);
-    background = background_job("kill_background", KILL_BACKGROUND, 8, second_bin);
+    discarding = slow_discard_job("kill_discarding", KILL_DISCARDING, 6, 2, KILL_BIN);
+    background = background_job("kill_background", KILL_BACKGROUND, 6, second_bin);
 
     // calibration: the discard's cycle after the first slot of context 0
     jobs[0] = replay_job("kill_calibration_0", discarding);
@@ -209,9 +219,9 @@
     submit_together(jobs[0], jobs[1]);
     env.wait_records(2);
     first          = first_slot_cycle(KILL_DISCARDING, jobs[0].number);
-    discarded      = discard_cycle(KILL_DISCARDING, jobs[0].number, 0, 1'b0);
+    discarded      = discard_cycle(KILL_DISCARDING, jobs[0].number, KILL_BIN, 1'b0);
     discard_offset = discarded - first;
-    $display("[%0t] kill_offsets: bin 0 discarded %0d cycles after the first slot", $time, discard_offset);
+    $display("[%0t] kill_offsets: bin %0d discarded %0d cycles after the first slot", $time, KILL_BIN, discard_offset);
     if (discarded == 0) $fatal(1, "kill_offsets: the calibration run discarded no bin");
     show_timeline(discarded - 6000, discarded + 3000);
 
@@ -234,10 +244,10 @@
         runs++;
 
         // landing of the priority kill against the discard on job_bus
-        discarded = discard_cycle(KILL_DISCARDING, jobs[0].number, 0, 1'b0);
+        discarded = discard_cycle(KILL_DISCARDING, jobs[0].number, KILL_BIN, 1'b0);
         index     = kill_of(KILL_BACKGROUND, jobs[1].number, int'(background.cfg.bin_count), setup);
         if (discarded == 0) begin
-          `SBK_ERROR(("kill_offsets: offset %0d, run %0d has no discard of bin 0", offsets[o], attempt));
+          `SBK_ERROR(("kill_offsets: offset %0d, run %0d has no discard of bin %0d", offsets[o], attempt, KILL_BIN));
           continue;
         end
         if (index < 0 || sbk_hub::kills[index].cycle > started) begin
@@ -263,15 +273,15 @@
           `SBK_ERROR(("kill_offsets: offset %0d, the discarding job ended with status %0d and %0d retries",
                       offsets[o], jobs[0].got[0][19:16], jobs[0].got[0][31:24]));
         // the retry check reads the model's run of this job
-        void'(wanted_retries(jobs[0], 0));
+        void'(wanted_retries(jobs[0], KILL_BIN));
         check_retry_order(jobs[0]);
         if (kept_slots_between(KILL_URGENT, setup, started) > 1)
           `SBK_ERROR(("kill_offsets: offset %0d, %0d other slots that were not killed before the priority job",
                       offsets[o], kept_slots_between(KILL_URGENT, setup, started)));
 
-        // a discard of context 2 while the rerun of bin 0 is in flight
-        rerun        = safe_slot_cycle(KILL_DISCARDING, jobs[0].number, 0);
-        rerun_commit = commit_cycle(KILL_DISCARDING, jobs[0].number, 0);
+        // a discard of context 2 while the rerun is in flight
+        rerun        = safe_slot_cycle(KILL_DISCARDING, jobs[0].number, KILL_BIN);
+        rerun_commit = commit_cycle(KILL_DISCARDING, jobs[0].number, KILL_BIN);
         second       = discard_cycle(KILL_BACKGROUND, jobs[1].number, second_bin, 1'b0);
         if (second_bin >= 0) begin
           if (second > rerun && second < rerun_commit) second_hits++;
