@@ -126,6 +126,8 @@ class sbk_test_runner;
       "timeout_cases":   test_timeout_cases();
       "noise_pass_end":  test_noise_pass_end();
       "counter_clear":   test_counter_clear();
+      "kill_offsets":    test_kill_offsets();
+      "kill_own_context": test_kill_own_context();
       "false_alarm":     test_false_alarm();
       "boundary_idle_one": test_boundary_idle(1);
       "boundary_idle_four": test_boundary_idle(4);
@@ -1544,6 +1546,7 @@ class sbk_test_runner;
 `include "sbk_tb_tests_regs.svh"
 `include "sbk_tb_tests_review.svh"
 `include "sbk_tb_tests_turn.svh"
+`include "sbk_tb_tests_kill.svh"
 
   // ===========================================================================
   // Single-channel, exhaustive and full-code-space tests
