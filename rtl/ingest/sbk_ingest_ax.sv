@@ -176,7 +176,6 @@ module sbk_ingest_ax
 
       ISSUE_HIGH: begin
         req_start[issue_index] <= start_addr;
-        burst_addr             <= start_addr[AXI_ADDR_W-1:AXI_ADDR_W-BURST_ADDR_W];
         bursts_left            <= BURST_COUNT_W'(((SNAP_IDX_W + 1)'(start_low[7:0])
                                   + (SNAP_IDX_W + 1)'(req_count[issue_index])
                                   + (SNAP_IDX_W + 1)'(BURST_BYTES - 1)) >> 8);
@@ -185,13 +184,23 @@ module sbk_ingest_ax
       ISSUE_RUN: begin
         if (ar_done) begin
           slot_req[slot_alloc[BURST_W-1:0]] <= issue_index;
-          burst_addr                        <= burst_addr + 1'b1;
           bursts_left                       <= bursts_left - 1'b1;
         end
       end
 
       default: ;
     endcase
+  end
+
+  // The read address is reset because it drives ARADDR while ARVALID is low
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_addr <= '0;
+    end else if (issue_state == ISSUE_HIGH) begin
+      burst_addr <= start_addr[AXI_ADDR_W-1:AXI_ADDR_W-BURST_ADDR_W];
+    end else if (issue_state == ISSUE_RUN && ar_done) begin
+      burst_addr <= burst_addr + 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
