@@ -6,7 +6,7 @@
 # Arguments
 # =============================================================================
 
-array set arg {units {} resets {} defines {} threads 1 crossing 0}
+array set arg {units {} parts {} resets {} defines {} threads 1 crossing 0}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -20,12 +20,19 @@ foreach name {top files sdc out libs} {
   }
 }
 
+# Units are timed and counted, parts (instances inside a unit) only counted
 set instances {}
 set modules   {}
 foreach unit $arg(units) {
   lassign [split $unit :] instance module
   lappend instances $instance
   lappend modules   $module
+}
+set part_instances {}
+foreach part $arg(parts) {
+  lassign [split $part :] instance module
+  lappend part_instances $instance
+  lappend modules        $module
 }
 
 file mkdir $arg(out)
@@ -119,6 +126,21 @@ report_checks -path_count 1000 -format end      > $out/endpoints.rpt
 foreach instance $instances {
   report_checks -path_count 5 -digits 1 -to [get_cells $instance/*] > $out/paths_$instance.rpt
 }
+
+# Registers by instance, from the flat view of the netlist
+set handle [open $out/registers.rpt w]
+set registers [all_registers -cells]
+puts $handle "all [llength $registers]"
+foreach instance [concat $instances $part_instances] {
+  set count 0
+  foreach cell $registers {
+    if {[string match $instance/* [get_full_name $cell]]} {
+      incr count
+    }
+  }
+  puts $handle "$instance $count"
+}
+close $handle
 
 if {$arg(crossing)} {
   report_checks -path_count 5 -digits 1 \

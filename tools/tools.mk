@@ -141,13 +141,14 @@ SYN_THREADS      ?= $(NPROC)
 
 # The script writes the netlist and the raw reports into OUT, and the run's
 # messages go to OUT/synth.log, where the report step finds the estimate.
-# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES)
+# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES,PARTS)
 synth_cmd = $(SYN) $(SYN_SCRIPT) \
   top=$(1) \
   files=$(2) \
   sdc=$(3) \
   out=$(4) \
   "units=$(5)" \
+  "parts=$(10)" \
   "resets=$(6)" \
   crossing=$(if $(7),1,0) \
   "libs=$(8)" \
