@@ -136,6 +136,8 @@ SYNTH_DIR        := $(BUILD_DIR)/synth
 SYNTH_UNITS      := u_wipe:sbk_wipe u_fft:sbk_fft u_xmul:sbk_xmul \
                     u_comb:sbk_comb u_peak:sbk_peak u_sched:sbk_sched \
                     u_regs:sbk_regs
+# Parts inside a unit, counted by instance but not timed apart
+SYNTH_PARTS      := u_regs/u_park:sbk_regs_park
 rx.units         := u_ingest:sbk_ingest_rx $(SYNTH_UNITS)
 ax.units         := u_ingest:sbk_ingest_ax $(SYNTH_UNITS)
 rx.resets        := core_rst_n fe_rst_n
@@ -158,7 +160,7 @@ $(foreach b,$(BUILDS),synth-$(b)): synth-%: FORCE
 	done
 	@test -f $($*.files) || { echo "synth $*: file list $($*.files) is missing"; exit 1; }
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
-	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(SYNTH_DIR)/$*,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS)) || \
+	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(SYNTH_DIR)/$*,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS),,$(SYNTH_PARTS)) || \
 	  { tail -n 20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
 
 $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
