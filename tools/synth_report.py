@@ -60,7 +60,8 @@ def parse_estimate(log):
 
 
 def parse_cells(text):
-    """Cell count, area and macros of every module section."""
+    """Own cell count, area, sequential area, macros and kept submodules of
+    every module section."""
     modules = {}
     for block in re.split(r"^=== ", text, flags=re.M)[1:]:
         name, _, body = block.partition(" ===")
@@ -71,16 +72,100 @@ def parse_cells(text):
         for count, area, cell in re.findall(
                 r"^\s*(\d+)\s+([\d.]+)\s+(fake\w+)\s*$", body, re.M):
             macros[cell] = {"count": int(count), "area": float(area)}
+        children = {}
+        lines = body.splitlines()
+        for index, line in enumerate(lines):
+            if re.match(r"^\s*\d+\s+-\s+submodules\s*$", line):
+                for child in lines[index + 1:]:
+                    match = re.match(r"^\s*(\d+)\s+-\s+(\S+)\s*$", child)
+                    if not match:
+                        break
+                    children[match.group(2)] = int(match.group(1))
+        sequential = re.search(r"used for sequential elements: ([\d.]+)", body)
         area = float(total.group(2))
         modules[name] = {
             "cells": int(total.group(1)),
             "area": area,
             "logic_area": area - sum(macro["area"] for macro in macros.values()),
+            "sequential_area": float(sequential.group(1)) if sequential else None,
             "macros": macros,
+            "children": children,
         }
     if "design hierarchy" not in modules:
         raise ReportError("cells: no design hierarchy section")
     return modules
+
+
+def module_totals(modules, name, seen=()):
+    """Cells, area and macros of a module with its kept submodules."""
+    if name not in modules:
+        raise ReportError(f"cells: no section for module {name}")
+    if name in seen:
+        raise ReportError(f"cells: module {name} contains itself")
+    own = modules[name]
+    totals = {
+        "cells": own["cells"],
+        "area": own["area"],
+        "logic_area": own["logic_area"],
+        "macros": {kind: dict(macro) for kind, macro in own["macros"].items()},
+    }
+    for child, count in own["children"].items():
+        inner = module_totals(modules, child, seen + (name,))
+        totals["cells"] += count * inner["cells"]
+        totals["area"] += count * inner["area"]
+        totals["logic_area"] += count * inner["logic_area"]
+        for kind, macro in inner["macros"].items():
+            entry = totals["macros"].setdefault(kind, {"count": 0, "area": 0.0})
+            entry["count"] += count * macro["count"]
+            entry["area"] += count * macro["area"]
+    return totals
+
+
+def parse_registers(text):
+    """Register count of the design and of each named instance."""
+    counts = {}
+    for line in text.splitlines():
+        match = re.match(r"^(\S+) (\d+)$", line.strip())
+        if not match:
+            raise ReportError(f"registers: unparsed line '{line}'")
+        counts[match.group(1)] = int(match.group(2))
+    if "all" not in counts:
+        raise ReportError("registers: no 'all' line")
+    return counts
+
+
+def parse_hold(text):
+    """Worst and total hold slack and failing endpoints from the timer."""
+    patterns = {
+        "worst": r"^worst slack min ([-\d.]+)\s*$",
+        "total": r"^tns min ([-\d.]+)\s*$",
+        "failing": r"^failing endpoints min (\d+)\s*$",
+    }
+    hold = {}
+    for key, pattern in patterns.items():
+        match = re.search(pattern, text, re.M)
+        if not match:
+            raise ReportError(f"hold: no '{key}' line")
+        hold[key] = int(match.group(1)) if key == "failing" else float(match.group(1))
+    return hold
+
+
+def parse_timer_paths(text, name):
+    """Start point, end point and slack of each path of a timer report."""
+    paths = []
+    for block in re.split(r"^(?=Startpoint: )", text, flags=re.M):
+        if not block.startswith("Startpoint: "):
+            continue
+        start = re.match(r"Startpoint: (\S+)", block)
+        end = re.search(r"^Endpoint: (\S+)", block, re.M)
+        slack = re.search(r"^\s*([-\d.]+)\s+slack \((MET|VIOLATED)\)", block, re.M)
+        if not start or not end or not slack:
+            raise ReportError(f"{name}: unparsed path '{block.splitlines()[0]}'")
+        paths.append({"start": start.group(1), "end": end.group(1),
+                      "slack": float(slack.group(1))})
+    if not paths:
+        raise ReportError(f"{name}: no path")
+    return paths
 
 
 def parse_paths(text):
@@ -143,7 +228,7 @@ def parse_estimate_paths(text):
 # Summary
 # =============================================================================
 
-def summarize(folder, build, units, crossing):
+def summarize(folder, build, units, parts, crossing):
     log = read_text(folder, "synth.log")
     if not (folder / "netlist.v").is_file():
         raise ReportError(f"{folder / 'netlist.v'}: missing")
@@ -156,14 +241,30 @@ def summarize(folder, build, units, crossing):
     summary["estimate_paths"] = parse_estimate_paths(read_text(folder, "estimate.rpt"))
 
     modules = parse_cells(read_text(folder, "cells.rpt"))
+    registers = parse_registers(read_text(folder, "registers.rpt"))
     summary["units"] = []
     for pair in units:
         instance, _, module = pair.partition(":")
         if module not in modules:
             raise ReportError(f"cells: no section for {instance} ({module})")
-        entry = {"instance": instance, "module": module}
-        entry.update(modules[module])
+        if instance not in registers:
+            raise ReportError(f"registers: no line for {instance}")
+        entry = {"instance": instance, "module": module, "registers": registers[instance]}
+        entry.update(module_totals(modules, module))
         summary["units"].append(entry)
+    summary["parts"] = []
+    for pair in parts:
+        instance, _, module = pair.partition(":")
+        if module not in modules:
+            raise ReportError(f"cells: no section for {instance} ({module})")
+        if instance not in registers:
+            raise ReportError(f"registers: no line for {instance}")
+        if modules[module]["sequential_area"] is None:
+            raise ReportError(f"cells: no sequential area for {instance} ({module})")
+        entry = {"instance": instance, "module": module, "registers": registers[instance],
+                 "sequential_area": modules[module]["sequential_area"]}
+        entry.update(module_totals(modules, module))
+        summary["parts"].append(entry)
     summary["macros"] = modules["design hierarchy"]["macros"]
     if not summary["macros"]:
         raise ReportError("cells: no macro in the design hierarchy")
@@ -183,6 +284,12 @@ def summarize(folder, build, units, crossing):
             if not path["end"].startswith(instance + "/"):
                 raise ReportError(f"paths_{instance}: endpoint {path['end']} lies outside the unit")
         summary["unit_paths"][instance] = unit_paths
+
+    hold = parse_hold(read_text(folder, "hold.rpt"))
+    for group in ("paths", "registers", "inputs", "outputs"):
+        paths = parse_timer_paths(read_text(folder, f"hold_{group}.rpt"), f"hold_{group}")
+        hold[group] = paths[:20]
+    summary["hold"] = hold
 
     if crossing:
         crossings = parse_paths(read_text(folder, "crossings.rpt"))
@@ -206,15 +313,32 @@ def print_summary(summary):
     print(f"  TNS netlist (ps)     {results['tns']:.1f}")
     print(f"  slack estimate (ps)  {results['estimate_slack']:.1f}")
     print()
-    print(f"  {'unit':<10} {'module':<16} {'cells':>8} {'area um2':>10} {'logic um2':>10} "
-          f"{'macros':>6} {'worst ps':>9} {'depth':>5}")
+    hold = summary["hold"]
+    print("  hold, fast corner, ideal clocks")
+    print(f"  WHS netlist (ps)     {hold['worst']:.1f}")
+    print(f"  THS netlist (ps)     {hold['total']:.1f}")
+    print(f"  failing endpoints    {hold['failing']}")
+    for group in ("registers", "inputs", "outputs"):
+        path = hold[group][0]
+        print(f"  worst {group:<10} {path['slack']:>9.1f}  "
+              f"{short(path['start'], 40)} -> {short(path['end'], 40)}")
+    print()
+    print(f"  {'unit':<10} {'module':<16} {'cells':>8} {'registers':>9} {'area um2':>10} "
+          f"{'logic um2':>10} {'macros':>6} {'worst ps':>9} {'depth':>5}")
     for unit in summary["units"]:
         worst = summary["unit_paths"][unit["instance"]][0]
         macros = sum(macro["count"] for macro in unit["macros"].values())
         print(f"  {unit['instance']:<10} {unit['module']:<16} {unit['cells']:>8} "
-              f"{unit['area']:>10.1f} {unit['logic_area']:>10.1f} {macros:>6} "
-              f"{worst['slack']:>9.1f} {worst['depth']:>5}")
+              f"{unit['registers']:>9} {unit['area']:>10.1f} {unit['logic_area']:>10.1f} "
+              f"{macros:>6} {worst['slack']:>9.1f} {worst['depth']:>5}")
     print()
+    if summary["parts"]:
+        print(f"  {'part':<16} {'module':<16} {'cells':>8} {'registers':>9} {'area um2':>10} "
+              f"{'register um2':>12}")
+        for part in summary["parts"]:
+            print(f"  {part['instance']:<16} {part['module']:<16} {part['cells']:>8} "
+                  f"{part['registers']:>9} {part['area']:>10.1f} {part['sequential_area']:>12.1f}")
+        print()
     print(f"  {'macro':<22} {'count':>6} {'area um2':>12}")
     for kind, macro in sorted(summary["macros"].items()):
         print(f"  {kind:<22} {macro['count']:>6} {macro['area']:>12.1f}")
@@ -235,6 +359,10 @@ def print_summary(summary):
             print(f"  {instance:<10} {path['slack']:>9.1f} {path['depth']:>5}  "
                   f"{short(path['start'])} -> {short(path['end'])}")
     print()
+    print(f"  {'hold':<10} {'slack ps':>9}  start -> end")
+    for path in summary["hold"]["paths"]:
+        print(f"  {'':<10} {path['slack']:>9.1f}  {short(path['start'])} -> {short(path['end'])}")
+    print()
     for path in summary.get("crossings", []):
         print(f"  crossing {path['slack']:>9.1f} {path['depth']:>5}  "
               f"{short(path['start'])} -> {short(path['end'])}")
@@ -245,10 +373,11 @@ def main():
     parser.add_argument("folder", type=Path)
     parser.add_argument("--build", required=True)
     parser.add_argument("--units", nargs="+", required=True, metavar="INSTANCE:MODULE")
+    parser.add_argument("--parts", nargs="*", default=[], metavar="INSTANCE:MODULE")
     parser.add_argument("--crossing", action="store_true")
     args = parser.parse_args()
     try:
-        summary = summarize(args.folder, args.build, args.units, args.crossing)
+        summary = summarize(args.folder, args.build, args.units, args.parts, args.crossing)
     except ReportError as error:
         print(f"synthesis report {args.build}: {error}", file=sys.stderr)
         return 1

@@ -156,11 +156,32 @@ synth_cmd = $(SYN) $(SYN_SCRIPT) \
   threads=$(SYN_THREADS) \
   > $(4)/synth.log 2>&1
 
-# $(call synth_report_cmd,OUT,BUILD,UNITS,CROSSING)
+# $(call synth_report_cmd,OUT,BUILD,UNITS,CROSSING,PARTS)
 synth_report_cmd = python3 $(SYN_REPORT) $(1) \
   --build $(2) \
   --units $(3) \
+  $(if $(5),--parts $(5)) \
   $(if $(4),--crossing)
+
+# =============================================================================
+# Hold timing of a netlist (OpenSTA)
+# =============================================================================
+
+STA              := sta
+STA_VERSION      := $(STA) -version
+HOLD_SCRIPT      := tools/hold.tcl
+
+# Synthesis times setup only, so hold is timed by OpenSTA on the written
+# netlist with the fast-corner libraries. The script writes hold.rpt and the
+# hold path reports into OUT.
+# $(call hold_cmd,TOP,OUT,SDC,LIBS)
+hold_cmd = HOLD_TOP=$(1) \
+  HOLD_NETLIST=$(2)/netlist.v \
+  HOLD_SDC=$(3) \
+  HOLD_OUT=$(2) \
+  HOLD_LIBS="$(4)" \
+  $(STA) -no_init -no_splash -threads $(SYN_THREADS) -exit $(HOLD_SCRIPT) \
+  > $(2)/hold.log 2>&1
 
 # =============================================================================
 # Other flow tools, versions only
@@ -174,7 +195,7 @@ PNR_VERSION      := $(PNR) -version
 # Tools that lint, elab and test need, and every version line
 CI_TOOLS         := $(SIM) $(SYN) $(VERILATOR) $(SLANG) sby yosys
 TOOL_VERSIONS    := "$(SIM_VERSION)" "$(SYN_VERSION)" "$(EQ_VERSION)" "$(PNR_VERSION)" \
-                    "$(VERILATOR_VERSION)" "$(SLANG_VERSION)"
+                    "$(VERILATOR_VERSION)" "$(SLANG_VERSION)" "$(STA_VERSION)"
 
 # =============================================================================
 # Test definition
