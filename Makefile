@@ -129,6 +129,15 @@ ASAP7_MACROS     := fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
 SYNTH_LIBS       := $(addprefix $(ASAP7_LIB_DIR)/,$(ASAP7_SLOW_CELLS)) \
                     $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_MACROS)))
 
+# Hold is timed at the fast corner (FF). The macros have one corner only.
+ASAP7_FAST_CELLS := asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+                    asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+                    asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+                    asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+                    asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
+HOLD_LIBS        := $(addprefix $(ASAP7_LIB_DIR)/,$(ASAP7_FAST_CELLS)) \
+                    $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_MACROS)))
+
 SYNTH_SDC        := syn/sbk.sdc
 SYNTH_DIR        := $(BUILD_DIR)/synth
 
@@ -145,12 +154,16 @@ ax.resets        := core_rst_n
 rx.crossing      := yes
 ax.crossing      :=
 
-.PHONY: synth synth-report $(foreach b,$(BUILDS),synth-$(b) synth-report-$(b))
+.PHONY: synth synth-hold synth-report
+.PHONY: $(foreach b,$(BUILDS),synth-$(b) synth-hold-$(b) synth-report-$(b))
 
-# Both builds at full size, then the report, which fails on any section that
-# is missing or unparsed.
+# Both builds at full size, hold at the fast corner on their netlists, then
+# the report, which fails on any section that is missing or unparsed.
 synth: $(foreach b,$(BUILDS),synth-$(b))
+	@$(MAKE) --no-print-directory synth-hold
 	@$(MAKE) --no-print-directory synth-report
+
+synth-hold: $(foreach b,$(BUILDS),synth-hold-$(b))
 
 synth-report: $(foreach b,$(BUILDS),synth-report-$(b))
 
@@ -163,8 +176,18 @@ $(foreach b,$(BUILDS),synth-$(b)): synth-%: FORCE
 	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(SYNTH_DIR)/$*,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS),,$(SYNTH_PARTS)) || \
 	  { tail -n 20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
 
+# Hold of the netlist that synth-BUILD left, without synthesizing again
+$(foreach b,$(BUILDS),synth-hold-$(b)): synth-hold-%: FORCE
+	@for lib in $(HOLD_LIBS); do \
+	  test -f $$lib || { echo "hold $*: library $$lib is missing"; exit 1; }; \
+	done
+	@test -f $(SYNTH_DIR)/$*/netlist.v || { echo "hold $*: no netlist, run make synth-$* first"; exit 1; }
+	@rm -f $(SYNTH_DIR)/$*/hold*.rpt $(SYNTH_DIR)/$*/hold.log
+	$(call hold_cmd,$($*.top),$(SYNTH_DIR)/$*,$(SYNTH_SDC),$(HOLD_LIBS)) || \
+	  { tail -n 20 $(SYNTH_DIR)/$*/hold.log; exit 1; }
+
 $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
-	@$(call synth_report_cmd,$(SYNTH_DIR)/$*,$*,$($*.units),$($*.crossing)) | tee $(SYNTH_DIR)/$*/summary.txt
+	@$(call synth_report_cmd,$(SYNTH_DIR)/$*,$*,$($*.units),$($*.crossing),$(SYNTH_PARTS)) | tee $(SYNTH_DIR)/$*/summary.txt
 
 # =============================================================================
 # Housekeeping
