@@ -127,9 +127,15 @@ foreach instance $instances {
   report_checks -path_count 5 -digits 1 -to [get_cells $instance/*] > $out/paths_$instance.rpt
 }
 
-# Registers by instance, from the flat view of the netlist
+# Registers by instance, from the flat view of the netlist. all_registers
+# also returns the clocked macros, which are left out here.
+set registers {}
+foreach cell [all_registers -cells] {
+  if {![get_property $cell is_macro]} {
+    lappend registers $cell
+  }
+}
 set handle [open $out/registers.rpt w]
-set registers [all_registers -cells]
 puts $handle "all [llength $registers]"
 foreach instance [concat $instances $part_instances] {
   set count 0
