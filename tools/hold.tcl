@@ -32,18 +32,31 @@ read_sdc $::env(HOLD_SDC)
 # Reports
 # =============================================================================
 
-set registers_from [all_registers -clock_pins]
-set registers_to   [all_registers -data_pins]
-set inputs         [all_inputs -no_clocks]
-set outputs        [all_outputs]
+# The timer counts the macros among the registers. Their input pins are
+# reported as a group of their own, and the register group ends at
+# flip-flops only.
+set macros       [get_cells -hierarchical -quiet -filter "ref_name =~ fake*"]
+set macro_inputs {}
+foreach pin [get_pins -quiet -of_objects $macros -filter "direction == input"] {
+  set macro_pin([get_full_name $pin]) 1
+  lappend macro_inputs $pin
+}
+set flop_inputs {}
+foreach pin [all_registers -data_pins] {
+  if {![info exists macro_pin([get_full_name $pin])]} {
+    lappend flop_inputs $pin
+  }
+}
 
 report_checks -path_delay min -group_path_count 20 -digits 1 > $out/hold_paths.rpt
 report_checks -path_delay min -group_path_count 5 -digits 1 \
-  -from $registers_from -to $registers_to > $out/hold_registers.rpt
+  -from [all_registers -clock_pins] -to $flop_inputs > $out/hold_registers.rpt
 report_checks -path_delay min -group_path_count 5 -digits 1 \
-  -from $inputs > $out/hold_inputs.rpt
+  -to $macro_inputs > $out/hold_macros.rpt
 report_checks -path_delay min -group_path_count 5 -digits 1 \
-  -to $outputs > $out/hold_outputs.rpt
+  -from [all_inputs -no_clocks] > $out/hold_inputs.rpt
+report_checks -path_delay min -group_path_count 5 -digits 1 \
+  -to [all_outputs] > $out/hold_outputs.rpt
 report_checks -path_delay min -group_path_count 1000 -format end -digits 1 > $out/hold_endpoints.rpt
 
 report_worst_slack -min -digits 1 > $out/hold.rpt

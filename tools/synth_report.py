@@ -286,7 +286,7 @@ def summarize(folder, build, units, parts, crossing):
         summary["unit_paths"][instance] = unit_paths
 
     hold = parse_hold(read_text(folder, "hold.rpt"))
-    for group in ("paths", "registers", "inputs", "outputs"):
+    for group in ("paths", "registers", "macros", "inputs", "outputs"):
         paths = parse_timer_paths(read_text(folder, f"hold_{group}.rpt"), f"hold_{group}")
         hold[group] = paths[:20]
     summary["hold"] = hold
@@ -318,7 +318,7 @@ def print_summary(summary):
     print(f"  WHS netlist (ps)     {hold['worst']:.1f}")
     print(f"  THS netlist (ps)     {hold['total']:.1f}")
     print(f"  failing endpoints    {hold['failing']}")
-    for group in ("registers", "inputs", "outputs"):
+    for group in ("registers", "macros", "inputs", "outputs"):
         path = hold[group][0]
         print(f"  worst {group:<10} {path['slack']:>9.1f}  "
               f"{short(path['start'], 40)} -> {short(path['end'], 40)}")
