@@ -169,7 +169,7 @@ synth_report_cmd = python3 $(SYN_REPORT) $(1) \
 
 STA              := sta
 STA_VERSION      := $(STA) -version
-HOLD_SCRIPT      := tools/hold.tcl
+HOLD_SCRIPT      := syn/hold.tcl
 
 # Synthesis times setup only, so hold is timed by OpenSTA on the written
 # netlist with the fast-corner libraries. The script writes hold.rpt and the
