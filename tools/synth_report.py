@@ -45,6 +45,7 @@ def parse_results(text):
         if key == "wns" and value == "none":
             raise ReportError("results: no timed path")
         results[key] = int(value) if key in ("cells", "registers") else float(value)
+    results["worst"] = results["wns"]
     results["wns"] = min(results["wns"], 0.0)
     return results
 
@@ -309,6 +310,7 @@ def print_summary(summary):
     print(f"  cells                {results['cells']}")
     print(f"  registers            {results['registers']}")
     print(f"  area (um2)           {results['area']:.1f}")
+    print(f"  worst netlist (ps)   {results['worst']:.1f}")
     print(f"  WNS netlist (ps)     {results['wns']:.1f}")
     print(f"  TNS netlist (ps)     {results['tns']:.1f}")
     print(f"  slack estimate (ps)  {results['estimate_slack']:.1f}")
