@@ -104,11 +104,22 @@ that runs each step is named in ``tools/README.rst``.
    ===================== ====================================================
    Target                Action
    ===================== ====================================================
-   ``synth``             Both builds at the full size, then ``synth-report``
+   ``synth``             Both builds at the full size, then ``synth-hold``
+                         and ``synth-report``
    ``synth-rx``          Receiver build ``sbk_top_rx`` from ``rtl/sbk_rx.f``
    ``synth-ax``          Offload build ``sbk_top_ax`` from ``rtl/sbk_ax.f``
+   ``synth-hold``        Hold of both netlists at the fast corner
+   ``synth-hold-rx``     Hold of the receiver netlist only
+   ``synth-hold-ax``     Hold of the offload netlist only
    ``synth-report``      Summary of both builds from their reports
    ===================== ====================================================
+
+Hold is timed on the written netlists with the fast-corner (FF) RVT cell
+libraries of the same platform and the same constraint file, because
+synthesis times setup only. The macro libraries have one corner, which
+serves both checks. ``synth-hold-BUILD`` and ``synth-report`` read what
+the last ``synth-BUILD`` left, so after a change of the RTL the whole
+``make synth`` must be run again.
 
 Synthesis builds for 90 % of the core period: ``tools/synth.tcl`` sets the
 aim of the layout estimate to 0.9. The synthesis tool spends every picosecond that
@@ -121,11 +132,18 @@ the 600 MHz clock, and every report times against it. The aim cost 0.3 %
 of the offload build's area.
 
 The summary fails when a report, one of its sections or a line that it
-needs is missing or cannot be parsed, when no netlist was written, and when
-the run could not apply a constraint. The
-units stay apart in the netlist so that cells and area are counted by
-instance. One build alone takes about four minutes on eight threads and
-less than 2 GB of memory. The files of each build are listed below.
+needs is missing or cannot be parsed, when no netlist was written, when
+the hold reports are missing, and when the run could not apply a
+constraint. The units stay apart in the netlist so that cells and area are
+counted by instance. So does the parked-record store ``u_regs/u_park``, a
+part of ``u_regs`` that is counted but not timed apart.
+
+One build takes about eight minutes of processor time on eight threads and
+up to 3.3 GB of memory (``results.rpt``). The hold timing of one netlist
+needs some 5 GB and runs mostly on one thread. On a shared machine,
+``make -j2 synth`` took 40 minutes in all.
+
+The files of each build are listed below.
 
 .. table:: Files in build/synth/BUILD
 
@@ -136,11 +154,20 @@ less than 2 GB of memory. The files of each build are listed below.
    synth.log             Messages of the run, with the layout estimate
    results.rpt           Cells, registers, area, worst and total slack
    cells.rpt             Cell count and area by module, macros included
+   registers.rpt         Registers of the design, each unit and each part
    paths.rpt             The 20 worst setup paths of the netlist
    paths_INSTANCE.rpt    The 5 worst setup paths ending in one unit
    endpoints.rpt         The 1,000 worst endpoints, one line each
    crossings.rpt         Paths between the two clocks (receiver build)
    estimate.rpt          Latest paths of the layout estimate
+   hold.log              Messages of the hold timing
+   hold.rpt              Worst and total hold slack, failing endpoints
+   hold_paths.rpt        The 20 worst hold paths
+   hold_registers.rpt    The 5 worst hold paths into flip-flops
+   hold_macros.rpt       The 5 worst hold paths into macro inputs
+   hold_inputs.rpt       The 5 worst hold paths from inputs
+   hold_outputs.rpt      The 5 worst hold paths to outputs
+   hold_endpoints.rpt    The 1,000 worst hold endpoints, one line each
    summary.txt           Summary printed by ``synth-report``
    summary.json          The same summary, for scripts
    ===================== ====================================================
@@ -166,57 +193,60 @@ revision.
    ============================== ============ ============ ===============
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
-   Cells, macros included         835,614      833,065      ``make synth``
-   Registers                      165,765      166,265      ``make synth``
-   Area, um2                      658,186      469,891      ``make synth``
+   Cells, macros included         847,154      848,830      ``make synth``
+   Registers                      169,295      169,797      ``make synth``
+   Area, um2                      659,925      472,152      ``make synth``
    Macros                         278          222          ``make synth``
-   Setup slack, estimate, ps      +139         +43          ``make synth``
-   Worst slack, netlist, ps       \-27.5       +2.9         ``make synth``
-   Total negative slack, netlist  \-1,415 ps   0 ps         ``make synth``
-   Failing endpoints, netlist     72           0            ``make synth``
-   Hold slack                     not run      not run
-   Fast corner                    not run      not run
+   Setup slack, estimate, ps      +179         +136         ``make synth``
+   Worst slack, netlist, ps       +5.2         +43.7        ``make synth``
+   Total negative slack, netlist  0 ps         0 ps         ``make synth``
+   Failing endpoints, netlist     0            0            ``make synth``
    ============================== ============ ============ ===============
 
-The 72 failing endpoints of the receiver build are the statistic words of
-three squaring lanes of ``u_comb`` (section 4.5).
+The worst netlist path of the receiver build is a partial product of the
+twiddle multiplier of stage 7 of ``u_fft`` (``real_mag_q`` to ``partial_q``), and
+that of the offload build a partial product of a squaring lane of
+``u_comb`` (``magnitude`` to ``partials``). Hold is timed at the fast
+corner and given in section 4.7.
 
 4.2 Units
 ---------
 
-The cells, area and macros of each unit, and its worst netlist path, are
-listed below. Area includes the macros of the unit, and depth counts the
-cells between the launching register and the endpoint.
+The cells, registers, area and macros of each unit, and its worst netlist
+path, are listed below. Area includes the macros of the unit, registers
+exclude them, and depth counts the cells between the launching register
+and the endpoint. The figures of ``u_regs`` include its part ``u_park``
+(section 4.6).
 
 .. table:: Units, receiver build (``make synth``)
 
-   ========= ======== ========== ========== ====== =========== =======
-   Instance  Cells    Area um2   Logic um2  Macros Worst ps    Depth
-   ========= ======== ========== ========== ====== =========== =======
-   u_ingest  6,215    188,682    866        56     +402        17
-   u_wipe    36,229   5,305      5,305      0      +49         22
-   u_fft     232,324  85,773     30,392     91     +11         28
-   u_xmul    60,572   230,270    8,744      84     +63         23
-   u_comb    430,527  136,418    64,938     36     \-27.5      14
-   u_peak    33,075   4,679      4,679      0      +154        23
-   u_sched   18,236   3,237      2,660      7      +32         11
-   u_regs    18,265   3,811      2,435      4      +147        33
-   ========= ======== ========== ========== ====== =========== =======
+   ========= ======== ========= ========== ========== ====== ======== =====
+   Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
+   ========= ======== ========= ========== ========== ====== ======== =====
+   u_ingest  6,248    1,354     188,684    868        56     +445.9   21
+   u_wipe    36,149   7,648     5,305      5,305      0      +81.6    20
+   u_fft     229,222  30,785    85,449     30,068     91     +5.2     25
+   u_xmul    60,518   14,174    230,274    8,748      84     +64.3    21
+   u_comb    433,103  96,660    136,785    65,305     36     +50.3    27
+   u_peak    33,405   7,285     4,688      4,688      0      +152.6   19
+   u_sched   18,434   4,508     3,249      2,672      7      +71.5    20
+   u_regs    29,908   6,881     5,479      4,103      4      +153.9   27
+   ========= ======== ========= ========== ========== ====== ======== =====
 
 .. table:: Units, offload build (``make synth``)
 
-   ========= ======== ========== ========== ====== =========== =======
-   Instance  Cells    Area um2   Logic um2  Macros Worst ps    Depth
-   ========= ======== ========== ========== ====== =========== =======
-   u_ingest  4,728    1,749      648        4      +165        29
-   u_wipe    36,403   5,339      5,339      0      +12         24
-   u_fft     227,469  85,400     30,019     91     +9.8        25
-   u_xmul    62,027   230,430    8,904      84     +67         28
-   u_comb    429,930  136,224    64,744     36     +7.3        15
-   u_peak    32,671   4,631      4,631      0      +2.9        22
-   u_sched   20,748   3,559      2,982      7      +16.5       24
-   u_regs    18,828   2,542      2,542      0      +148        23
-   ========= ======== ========== ========== ====== =========== =======
+   ========= ======== ========= ========== ========== ====== ======== =====
+   Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
+   ========= ======== ========= ========== ========== ====== ======== =====
+   u_ingest  4,749    1,067     1,751      650        4      +191.8   29
+   u_wipe    36,834   7,724     5,384      5,384      0      +62.1    26
+   u_fft     231,789  30,785    85,755     30,373     91     +59.3    25
+   u_xmul    62,912   14,288    230,516    8,990      84     +87.5    26
+   u_comb    427,926  96,660    136,277    64,797     36     +43.7    27
+   u_peak    33,187   7,285     4,686      4,686      0      +83.6    27
+   u_sched   20,644   4,918     3,553      2,977      7      +52.4    10
+   u_regs    30,511   7,070     4,212      4,212      0      +96.7    23
+   ========= ======== ========= ========== ========== ====== ======== =====
 
 4.3 Macros
 ----------
@@ -248,14 +278,13 @@ there are 166.7 ps lower.
    ======== ========= ====== ================================================
    Build    Slack ps  Depth  From and to
    ======== ========= ====== ================================================
-   Offload  +43       29     u_comb/u_stage2.part_aligned to
-                             u_comb/u_stage2.trial_value
-   Offload  +43       28     u_comb/u_stage2.part_aligned to
-                             u_comb/u_stage2.trial_value
-   Receiver +139      24     u_fft/g_stage[2] rotation out_data to
-                             u_fft/g_stage[3] delay line (low_q)
-   Receiver +139      24     u_fft/g_stage[2] rotation out_data to
-                             u_fft/g_stage[3] delay line (high_q)
+   Offload  +136      26     u_peak/s1_item to u_peak/s2_neighbor
+   Offload  +143      27     u_peak/u_threshold.partial to
+                             u_peak/u_threshold.nibble
+   Receiver +179      28     u_fft/g_stage[4] delay line (out_q) to
+                             u_fft/g_stage[4] ``tail_overflow_q``
+   Receiver +191      26     u_comb/u_stage2.pick_lane to
+                             u_comb/u_stage2.half_differ
    ======== ========= ====== ================================================
 
 4.5 Timing Fixes and Remaining Misses
@@ -301,20 +330,84 @@ of the RTL for timing are:
   late in the cycle, and the offload netlist missed by 30.3 ps at a job
   engine's ``end_fail_bin`` through that decode (``make synth`` before the
   change).
+* The float conversion ``sbk_comb_float`` finds the exponent range in its
+  first stage, beside the leading one. The length is compared with limits
+  taken from the base alone (``255 - base`` and ``1 - base``), and the
+  outcome is registered as two flags with the 8-bit exponent. The second
+  stage only shifts the value and selects the word. It had added the base
+  to the length and tested the sum there, and the outcome selected every bit
+  of the statistic word, so the receiver netlist missed by 27.5 ps on
+  72 endpoints of three squaring lanes (``length_q`` to ``stat``, ``make
+  synth`` before the change). The results and the latency are unchanged.
 
 A change that took the butterfly's rounding one into its add as a carry
 was measured and taken back: it put the schedule bit, read by slot from
 the frame table, at the head of the carry chain, and the offload estimate
 missed the clock by 60 ps.
 
-The one remaining miss is the normalizing stage of the float conversion in
-the squaring lanes of ``u_comb`` in the receiver build, from ``length_q``
-to ``stat``, at \-27.5 ps on three lanes. ``length_q`` drives the shift
-and the exponent sum of its lane through one small inverter with 24 loads,
-and the exponent range test selects all 24 bits of the statistic word, so
-the unbuffered netlist overstates this path. Its best slack was +36.6 ps,
-in the receiver build of the run before the scheduler change, and the
-offload build meets it at +7.3 ps. The estimate of the same stage meets
-the clock in both builds. The latest path of the offload estimate, the
-hypothesis stage at +43 ps, stayed between +43 ps and +114 ps over the
-last three runs of ``make synth``.
+No setup path misses the clock in either build, by the estimate or in the
+netlist. The float conversion is no longer near the period: none of the
+1,000 latest netlist endpoints of either build lies in it, and these reach
++112 ps. The least margin is that of the receiver netlist, +5.2 ps in the
+twiddle multiplier of stage 7 of ``u_fft``, which is within the run-to-run
+movement of the netlist slack (section 4.1). By the estimate every path of
+the receiver build has at least +179 ps, and the offload netlist meets the
+same path at +59.3 ps. The first run of ``make synth`` after the change
+met the clock. A second run, after a change of the reports only, wrote the
+same netlist.
+
+4.6 Parked Records
+------------------
+
+The records parked while their ring is full are held in ``sbk_regs_park``
+(instance ``u_regs/u_park``), one record for each context, and are counted
+apart as a part of ``u_regs``. Of the 3,560 bits of the four records,
+synthesis keeps 2,948 as registers. Their figures are given below.
+
+.. table:: Parked records (``make synth``)
+
+   ============================== ============ ============
+   Figure                         Receiver     Offload
+   ============================== ============ ============
+   Cells                          10,936       11,023
+   Registers                      2,948        2,948
+   Area, um2                      1,558.8      1,565.8
+   Register area, um2             859.6        859.6
+   ============================== ============ ============
+
+4.7 Hold at the Fast Corner
+---------------------------
+
+Hold is timed on the netlists of section 4.1 at the fast corner (FF) with
+the 10 ps hold uncertainty and the port delays of ``syn/sbk.sdc``. The
+clocks are ideal and the netlist has no buffering yet, so a hold slack
+here is the fastest path from a clock edge (the clock-to-output delay and
+the logic that follows) less the hold time of the endpoint and the
+uncertainty, with no clock skew. The figure tells which paths layout must
+lengthen before the clock tree is built. It is not the sign-off figure,
+which comes after the clock tree and hold repair of layout. The figures
+are listed below.
+
+.. table:: Hold at the fast corner, netlist with ideal clocks
+
+   ============================== ============ ============ ===============
+   Figure                         Receiver     Offload      Measured by
+   ============================== ============ ============ ===============
+   Worst hold slack, ps           \-19.6       \-23.5       ``make synth``
+   Total negative hold slack, ps  \-20,562     \-24,407     ``make synth``
+   Failing hold endpoints         1,903        2,153        ``make synth``
+   Worst into flip-flops, ps      +11.7        +11.7        ``make synth``
+   Worst into macro inputs, ps    \-11.5       \-11.9       ``make synth``
+   Worst from inputs, ps          +80.5        +36.7        ``make synth``
+   Worst to outputs, ps           \-19.6       \-23.5       ``make synth``
+   ============================== ============ ============ ===============
+
+Every path into a flip-flop meets hold, so every failing endpoint is a
+macro input or an output port. The fakeram macros ask a hold time of 50 ps
+on their inputs, and a register that drives a macro pin through one
+inverter reaches it after about 48.5 ps. The outputs carry a minimum delay
+of \-3 % of the period, which asks 50 ps after the clock edge, and the
+interrupt, APB and AXI outputs come straight from registers. Both kinds
+are left to the hold repair of layout, which has not been run on these
+netlists.
+
