@@ -148,13 +148,14 @@ SYN_THREADS      ?= $(NPROC)
 
 # The script writes the netlist and the raw reports into OUT, and the run's
 # messages go to OUT/synth.log, where the report step finds the estimate.
-# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES)
+# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES,PARTS)
 synth_cmd = $(SYN) $(SYN_SCRIPT) \
   top=$(1) \
   files=$(2) \
   sdc=$(3) \
   out=$(4) \
   "units=$(5)" \
+  "parts=$(10)" \
   "resets=$(6)" \
   crossing=$(if $(7),1,0) \
   "libs=$(8)" \
@@ -162,11 +163,32 @@ synth_cmd = $(SYN) $(SYN_SCRIPT) \
   threads=$(SYN_THREADS) \
   > $(4)/synth.log 2>&1
 
-# $(call synth_report_cmd,OUT,BUILD,UNITS,CROSSING)
+# $(call synth_report_cmd,OUT,BUILD,UNITS,CROSSING,PARTS)
 synth_report_cmd = python3 $(SYN_REPORT) $(1) \
   --build $(2) \
   --units $(3) \
+  $(if $(5),--parts $(5)) \
   $(if $(4),--crossing)
+
+# =============================================================================
+# Hold timing of a netlist (OpenSTA)
+# =============================================================================
+
+STA              := sta
+STA_VERSION      := $(STA) -version
+HOLD_SCRIPT      := syn/hold.tcl
+
+# Synthesis times setup only, so hold is timed by OpenSTA on the written
+# netlist with the fast-corner libraries. The script writes hold.rpt and the
+# hold path reports into OUT.
+# $(call hold_cmd,TOP,OUT,SDC,LIBS)
+hold_cmd = HOLD_TOP=$(1) \
+  HOLD_NETLIST=$(2)/netlist.v \
+  HOLD_SDC=$(3) \
+  HOLD_OUT=$(2) \
+  HOLD_LIBS="$(4)" \
+  $(STA) -no_init -no_splash -threads $(SYN_THREADS) -exit $(HOLD_SCRIPT) \
+  > $(2)/hold.log 2>&1
 
 # =============================================================================
 # Other flow tools, versions only
@@ -180,7 +202,7 @@ PNR_VERSION      := $(PNR) -version
 # Tools that lint, elab and test need, and every version line
 CI_TOOLS         := $(SIM) $(SYN) $(VERILATOR) $(SLANG) sby yosys
 TOOL_VERSIONS    := "$(SIM_VERSION)" "$(SYN_VERSION)" "$(EQ_VERSION)" "$(PNR_VERSION)" \
-                    "$(VERILATOR_VERSION)" "$(SLANG_VERSION)"
+                    "$(VERILATOR_VERSION)" "$(SLANG_VERSION)" "$(STA_VERSION)"
 
 # =============================================================================
 # Test definition
