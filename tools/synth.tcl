@@ -6,7 +6,7 @@
 # Arguments
 # =============================================================================
 
-array set arg {units {} resets {} defines {} threads 1 crossing 0}
+array set arg {units {} resets {} defines {} parameters {} stages {} threads 1 crossing 0}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -66,6 +66,9 @@ set rtl_options [list -top $arg(top)]
 foreach define $arg(defines) {
   lappend rtl_options -define $define
 }
+foreach parameter $arg(parameters) {
+  lappend rtl_options -parameter $parameter
+}
 read_rtl {*}$rtl_options {*}[read_file_list $arg(files)]
 
 # Units stay apart so that cells and area are reported by instance
@@ -74,6 +77,12 @@ if {[llength $modules] > 0} {
 }
 if {[llength $arg(resets)] > 0} {
   set_reset_inputs {*}$arg(resets)
+}
+
+# A run for layout keeps every register in its own polarity, so that the
+# equivalence check can pair them.
+if {$arg(stages) ne ""} {
+  set_design_rules -same_polarity
 }
 
 link_design
@@ -98,7 +107,12 @@ read_sdc $arg(sdc)
 # builds for a shorter one, and reports still time against the SDC.
 set_layout_estimate -figures {pin_trees 8 hand_over 0 aim 0.9}
 
-synthesize -effort medium
+# A run for layout also writes the inner stages for the equivalence check.
+if {$arg(stages) ne ""} {
+  synthesize -effort medium -stages $arg(stages)
+} else {
+  synthesize -effort medium
+}
 
 write_netlist $arg(out)/netlist.v
 

@@ -141,7 +141,9 @@ SYN_THREADS      ?= $(NPROC)
 
 # The script writes the netlist and the raw reports into OUT, and the run's
 # messages go to OUT/synth.log, where the report step finds the estimate.
-# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES)
+# A run for layout also names the parameters of its top and the folder of
+# the inner stages that guide the equivalence check.
+# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES,PARAMETERS,STAGES)
 synth_cmd = $(SYN) $(SYN_SCRIPT) \
   top=$(1) \
   files=$(2) \
@@ -152,6 +154,8 @@ synth_cmd = $(SYN) $(SYN_SCRIPT) \
   crossing=$(if $(7),1,0) \
   "libs=$(8)" \
   "defines=$(9)" \
+  "parameters=$(10)" \
+  stages=$(11) \
   threads=$(SYN_THREADS) \
   > $(4)/synth.log 2>&1
 
@@ -162,13 +166,46 @@ synth_report_cmd = python3 $(SYN_REPORT) $(1) \
   $(if $(4),--crossing)
 
 # =============================================================================
-# Other flow tools, versions only
+# Place and route (laypnr running the OpenROAD flow scripts)
+# =============================================================================
+
+PNR              := laypnr
+PNR_VERSION      := $(PNR) -version
+PNR_REPORT       := tools/pnr_report.py
+PNR_NICE         ?= nice -n 10
+
+# The flow runs in OUT/ with its own make, so none of this make's flags
+# reach it. The SDC reads SBK_TIME_RESETS from the environment.
+# $(call pnr_cmd,TOP,NETLIST,OUT,CONFIG,SDC)
+pnr_cmd = mkdir -p $(3) && cd $(3) && \
+  env MAKEFLAGS= MAKELEVEL= $(PNR_NICE) make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(4)) \
+  WORK_HOME=$(abspath $(3)) \
+  OPENROAD_EXE=$$(command -v $(PNR)) \
+  NUM_CORES=$(PNR_CORES) \
+  SBK_UNIT=$(1) \
+  SBK_NETLIST=$(abspath $(2)) \
+  SBK_SDC=$(abspath $(5)) \
+  "SBK_MACROS=$(ASAP7_MACROS)" \
+  > $(abspath $(3))/flow.log 2>&1 || \
+  { tail -n 30 $(abspath $(3))/flow.log; exit 1; }
+
+# $(call pnr_report_cmd,FLOW,TOP,NAME)
+pnr_report_cmd = python3 $(PNR_REPORT) $(1) --top $(2) --name $(3)
+
+# =============================================================================
+# Equivalence (eqcheck)
 # =============================================================================
 
 EQ               := eqcheck
 EQ_VERSION       := $(EQ) --version
-PNR              := laypnr
-PNR_VERSION      := $(PNR) -version
+EQ_SCRIPT        := tools/pnr_eq.sh
+EQ_BUDGET_S      ?= 3000
+
+# The reference, the routed netlist and the job go to DIR/eq, and the check
+# runs in DIR, because the checker refuses inputs in its own folder.
+# $(call eq_cmd,TOP,FILES.f,DIR,DEFINES,PARAMETERS)
+eq_cmd = $(PNR_NICE) bash $(EQ_SCRIPT) $(1) $(2) $(3) "$(4)" "$(5)" "$(SYNTH_LIBS)" $(EQ_BUDGET_S)
 
 # Tools that lint, elab and test need, and every version line
 CI_TOOLS         := $(SIM) $(SYN) $(VERILATOR) $(SLANG) sby yosys
