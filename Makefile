@@ -165,6 +165,83 @@ $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 	@$(call synth_report_cmd,$(SYNTH_DIR)/$*,$*,$($*.units),$($*.crossing)) | tee $(SYNTH_DIR)/$*/summary.txt
 
 # =============================================================================
+# Layout
+# =============================================================================
+
+# Every layout is one unit at the layout size, synthesized alone with its
+# interface ports flattened, then placed and routed by the OpenROAD flow
+# with pnr/config.mk and syn/sbk.sdc. The data path units are the same RTL
+# in both builds and are laid out once.
+LAYOUTS          := ax-ingest rx-ingest wipe fft xmul comb peak \
+                    rx-sched ax-sched rx-regs ax-regs
+ax-ingest.top    := sbk_ingest_ax
+ax-ingest.files  := rtl/sbk_ax.f
+rx-ingest.top    := sbk_ingest_rx
+rx-ingest.files  := rtl/sbk_rx.f
+rx-ingest.resets := rst_n fe_rst_n
+rx-ingest.crossing := yes
+wipe.top         := sbk_wipe
+fft.top          := sbk_fft
+xmul.top         := sbk_xmul
+comb.top         := sbk_comb
+peak.top         := sbk_peak
+rx-sched.top     := sbk_sched
+rx-sched.params  := RECEIVER=1
+ax-sched.top     := sbk_sched
+ax-sched.params  := RECEIVER=0
+rx-regs.top      := sbk_regs
+rx-regs.files    := rtl/sbk_rx.f
+rx-regs.params   := RECEIVER=1
+ax-regs.top      := sbk_regs
+ax-regs.params   := RECEIVER=0
+
+layout_files      = $(or $($(1).files),rtl/sbk_ax.f)
+layout_resets     = $(or $($(1).resets),rst_n)
+
+PNR_DIR          := $(BUILD_DIR)/pnr
+PNR_SDC          := syn/sbk.sdc
+PNR_CONFIG       := pnr/config.mk
+PNR_CORES        ?= 4
+
+.PHONY: pnr pnr-report pnr-eq \
+        $(foreach l,$(LAYOUTS),pnr-$(l) pnr-synth-$(l) pnr-flow-$(l) pnr-report-$(l) pnr-eq-$(l)) \
+        $(foreach b,$(BUILDS),pnr-synth-top-$(b))
+
+# Every unit in turn, then the figures and the proofs
+pnr: $(foreach l,$(LAYOUTS),pnr-$(l))
+	@$(MAKE) --no-print-directory pnr-report pnr-eq
+
+pnr-report: $(foreach l,$(LAYOUTS),pnr-report-$(l))
+
+pnr-eq: $(foreach l,$(LAYOUTS),pnr-eq-$(l))
+
+$(foreach l,$(LAYOUTS),pnr-synth-$(l)): pnr-synth-%: FORCE
+	@rm -rf $(PNR_DIR)/$*/synth && mkdir -p $(PNR_DIR)/$*/synth
+	$(call synth_cmd,$($*.top),$(call layout_files,$*),$(SYNTH_SDC),$(PNR_DIR)/$*/synth,,$(call layout_resets,$*),$($*.crossing),$(SYNTH_LIBS),SBK_LAYOUT_SIZE,$($*.params),$(PNR_DIR)/$*/synth/stages) || \
+	  { tail -n 20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+
+$(foreach l,$(LAYOUTS),pnr-$(l)): pnr-%: pnr-synth-%
+	@$(MAKE) --no-print-directory pnr-flow-$*
+
+# Layout alone, from the netlist of the last pnr-synth run
+$(foreach l,$(LAYOUTS),pnr-flow-$(l)): pnr-flow-%: FORCE
+	@test -f $(PNR_DIR)/$*/synth/netlist.v || { echo "pnr $*: no netlist, run pnr-synth-$*"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*/flow
+	$(call pnr_cmd,$($*.top),$(PNR_DIR)/$*/synth/netlist.v,$(PNR_DIR)/$*/flow,$(PNR_CONFIG),$(PNR_SDC))
+
+# Whole builds at the layout size, for the netlist simulation
+$(foreach b,$(BUILDS),pnr-synth-top-$(b)): pnr-synth-top-%: FORCE
+	@rm -rf $(PNR_DIR)/top-$*/synth && mkdir -p $(PNR_DIR)/top-$*/synth
+	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(PNR_DIR)/top-$*/synth,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS),SBK_LAYOUT_SIZE) || \
+	  { tail -n 20 $(PNR_DIR)/top-$*/synth/synth.log; exit 1; }
+
+$(foreach l,$(LAYOUTS),pnr-report-$(l)): pnr-report-%: FORCE
+	@$(call pnr_report_cmd,$(PNR_DIR)/$*/flow,$($*.top),$*) | tee $(PNR_DIR)/$*/summary.txt
+
+$(foreach l,$(LAYOUTS),pnr-eq-$(l)): pnr-eq-%: FORCE
+	$(call eq_cmd,$($*.top),$(call layout_files,$*),$(PNR_DIR)/$*,SBK_LAYOUT_SIZE,$($*.params))
+
+# =============================================================================
 # Housekeeping
 # =============================================================================
 

@@ -15,7 +15,13 @@ set fe_mhz            20.46
 set core_period       [expr {1.0e6 / $core_mhz}]
 set fe_period         [expr {1.0e6 / $fe_mhz}]
 
-create_clock -name core_clk -period $core_period [get_ports core_clk]
+# A unit laid out alone has its core clock and reset on clk and rst_n.
+set core_clock_port   [get_ports -quiet core_clk]
+if {[llength $core_clock_port] == 0} {
+  set core_clock_port [get_ports clk]
+}
+
+create_clock -name core_clk -period $core_period $core_clock_port
 set_clock_uncertainty -setup 40.0 [get_clocks core_clk]
 set_clock_uncertainty -hold  10.0 [get_clocks core_clk]
 
@@ -37,7 +43,7 @@ set input_min_share   0.05
 set output_max_share  0.30
 set output_min_share  -0.03
 
-set fe_inputs         [get_ports -quiet {fe_rst_n fe_valid fe_i* fe_q*}]
+set fe_inputs         [get_ports -quiet {fe_rst_n fe_valid fe_i* fe_q* fe.*}]
 set core_inputs       [all_inputs -no_clocks]
 if {$receiver} {
   set core_inputs     [delete_from_list $core_inputs $fe_inputs]
@@ -69,7 +75,7 @@ set_max_fanout 16 [current_design]
 # every register unbuffered before then and their delay means nothing.
 # Layout can set SBK_TIME_RESETS=1 to time them once the tree is built.
 if {![info exists ::env(SBK_TIME_RESETS)] || !$::env(SBK_TIME_RESETS)} {
-  set_false_path -from [get_ports -quiet {core_rst_n fe_rst_n}]
+  set_false_path -from [get_ports -quiet {core_rst_n fe_rst_n rst_n}]
 }
 
 # The two clocks have no phase relation. Every path between them ends in a

@@ -1,0 +1,57 @@
+# =============================================================================
+# config.mk : layout settings of one unit at the layout size
+# =============================================================================
+
+# The make target sets SBK_UNIT (module), SBK_NETLIST (synthesized netlist),
+# SBK_SDC and SBK_MACROS (fakeram kinds the unit holds), all as absolute
+# paths or names.
+
+export PLATFORM               = asap7
+export DESIGN_NAME            = $(SBK_UNIT)
+export DESIGN_NICKNAME        = $(SBK_UNIT)
+
+export SYNTH_NETLIST_FILES    = $(SBK_NETLIST)
+export SDC_FILE               = $(SBK_SDC)
+
+# =============================================================================
+# Corners
+# =============================================================================
+
+export CORNER                 = WC
+export CORNERS                = WC BC
+
+# =============================================================================
+# Macros
+# =============================================================================
+
+SBK_MACRO_DIR                 = $(PLATFORM_DIR)
+export ADDITIONAL_LEFS        = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS        = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO       = 2 2
+export GDS_ALLOW_EMPTY        = fake.*
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION       ?= 40
+export PLACE_DENSITY          ?= 0.55
+export CORE_ASPECT_RATIO      = 1
+
+# =============================================================================
+# Timing closure
+# =============================================================================
+
+# Resets are timed from placement on, once the repair step has built their
+# buffer trees.
+export SBK_TIME_RESETS        = 1
+export HOLD_SLACK_MARGIN      = 15
+export SETUP_SLACK_MARGIN     = 0
+
+# =============================================================================
+# Reports
+# =============================================================================
+
+export POST_FINAL_REPORT_TCL  = $(dir $(DESIGN_CONFIG))corners.tcl
