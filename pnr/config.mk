@@ -29,7 +29,10 @@ export ADDITIONAL_LEFS        = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lef/$
 export ADDITIONAL_LIBS        = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO       = 2 2
+# The macro placer puts the halo on the pin edge alone. A halo of 2 um left
+# channels too narrow for the 64 data pins of a register file, and the
+# router ended with some 330 spacing faults and shorts there.
+export MACRO_PLACE_HALO       = 8 8
 export GDS_ALLOW_EMPTY        = fake.*
 
 # =============================================================================
