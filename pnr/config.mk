@@ -29,9 +29,8 @@ export ADDITIONAL_LEFS        = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lef/$
 export ADDITIONAL_LIBS        = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-# The macro placer puts the halo on the pin edge alone. A halo of 2 um left
-# channels too narrow for the 64 data pins of a register file, and the
-# router ended with some 330 spacing faults and shorts there.
+# The macro placer puts the halo on the pin edge alone. 8 um leaves a
+# channel for the pins of a 64-bit macro to escape on M4 and M5.
 export MACRO_PLACE_HALO       = 8 8
 export GDS_ALLOW_EMPTY        = fake.*
 
@@ -54,7 +53,8 @@ export HOLD_SLACK_MARGIN      = 15
 export SETUP_SLACK_MARGIN     = 0
 
 # =============================================================================
-# Reports
+# Hooks
 # =============================================================================
 
+export POST_MACRO_PLACE_TCL   = $(dir $(DESIGN_CONFIG))macro_grid.tcl
 export POST_FINAL_REPORT_TCL  = $(dir $(DESIGN_CONFIG))corners.tcl

@@ -1,0 +1,61 @@
+# =============================================================================
+# macro_grid.tcl : macro pins centred on the routing tracks
+# =============================================================================
+
+# The macro placer leaves a fakeram's M4 pins a few nm off the vertical M5
+# tracks. The router then lands vias half on a pin and half beside it, and
+# left some hundreds of spacing faults and shorts at every such pin edge.
+# Each macro is moved by less than half a pitch so that its pin centres
+# lie on the M4 and M5 tracks.
+
+proc sbk_track_snap {value grid} {
+  lassign $grid origin count step
+  return [expr {$origin + round(double($value - $origin) / $step) * $step}]
+}
+
+set block [ord::get_db_block]
+set tech  [ord::get_db_tech]
+set grid_x [[$block findTrackGrid [$tech findLayer M5]] getGridPatternX 0]
+set grid_y [[$block findTrackGrid [$tech findLayer M4]] getGridPatternY 0]
+
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+
+  # Any signal pin on M4 gives the offset of all of them
+  set pin_box ""
+  foreach iterm [$inst getITerms] {
+    if {[$iterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [[$iterm getMTerm] getMPins] {
+      foreach shape [$mpin getGeometry] {
+        if {[[$shape getTechLayer] getName] eq "M4"} {
+          set pin_box [$iterm getBBox]
+        }
+      }
+    }
+    if {$pin_box ne ""} {
+      break
+    }
+  }
+  if {$pin_box eq ""} {
+    continue
+  }
+
+  set center_x [expr {([$pin_box xMin] + [$pin_box xMax]) / 2}]
+  set center_y [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
+  set shift_x  [expr {[sbk_track_snap $center_x $grid_x] - $center_x}]
+  set shift_y  [expr {[sbk_track_snap $center_y $grid_y] - $center_y}]
+  if {$shift_x == 0 && $shift_y == 0} {
+    continue
+  }
+
+  set status [$inst getPlacementStatus]
+  $inst setPlacementStatus PLACED
+  lassign [$inst getLocation] x y
+  $inst setLocation [expr {$x + $shift_x}] [expr {$y + $shift_y}]
+  $inst setPlacementStatus $status
+  puts "macro_grid: [$inst getName] moved by $shift_x $shift_y"
+}
