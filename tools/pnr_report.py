@@ -76,27 +76,27 @@ def summarize(flow, top, name):
     route_path = logs / "5_2_route.json"
     route = read_metrics(route_path)
 
+    stdcells = metric(finish, "finish__design__instance__count__stdcell", finish_path)
+    taps = metric(finish, "finish__design__instance__count__class:tap_cell", finish_path)
+    nets = metric(finish, "finish__design__nets", finish_path)
+    routed = metric(route, "detailedroute__route__net", route_path)
+    special = metric(route, "detailedroute__route__net__special", route_path)
+
     figures = {
         "layout": name,
         "top": top,
-        "cells": metric(finish, "finish__design__instance__count__stdcell", finish_path),
+        "cells": stdcells - taps,
         "macros": metric(finish, "finish__design__instance__count__macros", finish_path),
         "area": metric(finish, "finish__design__instance__area", finish_path),
         "core_area": metric(finish, "finish__design__core__area", finish_path),
         "utilization": metric(finish, "finish__design__instance__utilization", finish_path),
+        "nets": nets,
+        "routed_nets": routed + special,
+        "unrouted_nets": nets - routed - special,
         "drc_errors": metric(route, "detailedroute__route__drc_errors", route_path),
+        "antenna_nets": metric(route, "detailedroute__antenna__violating__nets", route_path),
         "wirelength": metric(route, "detailedroute__route__wirelength", route_path),
     }
-    for key in ("detailedroute__route__net", "detailedroute__antenna__violating__nets"):
-        figures[key.split("__", 1)[1]] = metric(route, key, route_path)
-
-    # A net that the router left open is listed by the final check
-    route_log = logs / "5_2_route.log"
-    if not route_log.is_file():
-        raise ReportError(f"{route_log}: missing")
-    log = route_log.read_text()
-    unrouted = re.findall(r"(\d+) nets? (?:are|is) not routed|unrouted nets?: (\d+)", log)
-    figures["unrouted_nets"] = sum(int(a or b) for a, b in unrouted)
 
     slacks = parse_corners(reports / "6_corners.rpt")
     for (corner, check), slack in slacks.items():
@@ -118,7 +118,7 @@ def main():
         return 1
 
     print(f"layout {figures['layout']} ({figures['top']})")
-    print(f"  cells, macros excluded  {figures['cells']}")
+    print(f"  cells, no taps or fill  {figures['cells']}")
     print(f"  macros                  {figures['macros']}")
     print(f"  area, um2               {figures['area']:.0f}")
     print(f"  core area, um2          {figures['core_area']:.0f}")
@@ -126,16 +126,17 @@ def main():
     for corner in CORNERS:
         for check in CHECKS:
             print(f"  {check} slack {corner}, ps     {figures[f'{check}_{corner}']:.1f}")
-    print(f"  routed nets             {figures['route__net']}")
+    print(f"  nets                    {figures['nets']}")
+    print(f"  routed nets             {figures['routed_nets']}")
     print(f"  unrouted nets           {figures['unrouted_nets']}")
     print(f"  router DRC errors       {figures['drc_errors']}")
-    print(f"  antenna nets            {figures['antenna__violating__nets']}")
+    print(f"  antenna nets            {figures['antenna_nets']}")
     print(f"  wirelength, um          {figures['wirelength']}")
     (args.flow.parent / "summary.json").write_text(json.dumps(figures, indent=2) + "\n")
 
     failed = [f"{check} {corner}" for corner in CORNERS for check in CHECKS
               if figures[f"{check}_{corner}"] < 0]
-    if figures["drc_errors"] or figures["unrouted_nets"]:
+    if figures["drc_errors"] or figures["unrouted_nets"] or figures["antenna_nets"]:
         failed.append("routing")
     if failed:
         print(f"pnr report {args.name}: FAIL {', '.join(failed)}")
