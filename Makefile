@@ -171,9 +171,12 @@ $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 # Every layout is one unit at the layout size, synthesized alone with its
 # interface ports flattened, then placed and routed by the OpenROAD flow
 # with pnr/config.mk and syn/sbk.sdc. The data path units are the same RTL
-# in both builds and are laid out once.
-LAYOUTS          := ax-ingest rx-ingest wipe fft xmul comb peak \
+# in both builds and are laid out once. fft, xmul and comb stay above
+# 40,000 cells at the layout size, so pnr leaves them out.
+PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     rx-sched ax-sched rx-regs ax-regs
+LARGE_LAYOUTS    := fft xmul comb
+LAYOUTS          := $(PNR_LAYOUTS) $(LARGE_LAYOUTS)
 ax-ingest.top    := sbk_ingest_ax
 ax-ingest.files  := rtl/sbk_ax.f
 rx-ingest.top    := sbk_ingest_rx
@@ -208,12 +211,12 @@ PNR_CORES        ?= 4
         $(foreach b,$(BUILDS),pnr-synth-top-$(b))
 
 # Every unit in turn, then the figures and the proofs
-pnr: $(foreach l,$(LAYOUTS),pnr-$(l))
+pnr: $(foreach l,$(PNR_LAYOUTS),pnr-$(l))
 	@$(MAKE) --no-print-directory pnr-report pnr-eq
 
-pnr-report: $(foreach l,$(LAYOUTS),pnr-report-$(l))
+pnr-report: $(foreach l,$(PNR_LAYOUTS),pnr-report-$(l))
 
-pnr-eq: $(foreach l,$(LAYOUTS),pnr-eq-$(l))
+pnr-eq: $(foreach l,$(PNR_LAYOUTS),pnr-eq-$(l))
 
 $(foreach l,$(LAYOUTS),pnr-synth-$(l)): pnr-synth-%: FORCE
 	@rm -rf $(PNR_DIR)/$*/synth && mkdir -p $(PNR_DIR)/$*/synth
