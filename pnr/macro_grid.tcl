@@ -2,14 +2,16 @@
 # macro_grid.tcl : macro pins centred on the routing tracks
 # =============================================================================
 
-# The macro placer leaves a fakeram's M4 pins a few nm off the vertical M5
-# tracks. The router then lands vias half on a pin and half beside it, and
-# left some hundreds of spacing faults and shorts at every such pin edge.
-# Each macro is moved by less than half a pitch so that its pin centres
-# lie on the M4 and M5 tracks.
+# The router reaches a fakeram pin cleanly only along M4 from outside the
+# macro. Where an M5 track crosses a pin, it drops vias onto the pin, whose
+# M4 enclosure comes within 24 nm of the macro's supply rails, and pins
+# next to each other short on M5. Each macro is moved by less than half a
+# pitch so that its pins lie midway between M5 tracks and centred on M4
+# tracks.
 
-proc sbk_track_snap {value grid} {
+proc sbk_track_snap {value grid offset} {
   lassign $grid origin count step
+  set origin [expr {$origin + round($offset * $step)}]
   return [expr {$origin + round(double($value - $origin) / $step) * $step}]
 }
 
@@ -46,8 +48,8 @@ foreach inst [$block getInsts] {
 
   set center_x [expr {([$pin_box xMin] + [$pin_box xMax]) / 2}]
   set center_y [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
-  set shift_x  [expr {[sbk_track_snap $center_x $grid_x] - $center_x}]
-  set shift_y  [expr {[sbk_track_snap $center_y $grid_y] - $center_y}]
+  set shift_x  [expr {[sbk_track_snap $center_x $grid_x 0.5] - $center_x}]
+  set shift_y  [expr {[sbk_track_snap $center_y $grid_y 0.0] - $center_y}]
   if {$shift_x == 0 && $shift_y == 0} {
     continue
   }
