@@ -194,6 +194,27 @@ pnr_cmd = mkdir -p $(3) && cd $(3) && \
 pnr_report_cmd = python3 $(PNR_REPORT) $(1) --top $(2) --name $(3)
 
 # =============================================================================
+# Netlist simulation (Poppy)
+# =============================================================================
+
+NETLIST_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_CELLS     = $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) $(NETLIST_CELL_DIR)/empty.v
+
+# Four-state from X, with the cells' timing off. Run from the test's own
+# folder, see work_dir.
+# $(call netlist_sim_cmd,NETLIST,TB,TOP,DEFINES)
+netlist_sim_cmd = $(SIM) $(SIM_FLAGS) \
+  --cache cache \
+  -nospecify \
+  $(addprefix +define+,$(4)) \
+  $(addprefix -v ,$(NETLIST_CELLS)) \
+  -f $(MACRO_MODELS_F) \
+  $(1) \
+  $(2) \
+  --top $(3) \
+  --seed 1
+
+# =============================================================================
 # Equivalence (eqcheck)
 # =============================================================================
 
