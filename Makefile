@@ -208,7 +208,7 @@ PNR_CORES        ?= 4
 
 .PHONY: pnr pnr-report pnr-eq \
         $(foreach l,$(LAYOUTS),pnr-$(l) pnr-synth-$(l) pnr-flow-$(l) pnr-report-$(l) pnr-eq-$(l)) \
-        $(foreach b,$(BUILDS),pnr-synth-top-$(b))
+        $(foreach b,$(BUILDS),pnr-synth-top-$(b) pnr-sim-$(b))
 
 # Every unit in turn, then the figures and the proofs
 pnr: $(foreach l,$(PNR_LAYOUTS),pnr-$(l))
@@ -237,6 +237,18 @@ $(foreach b,$(BUILDS),pnr-synth-top-$(b)): pnr-synth-top-%: FORCE
 	@rm -rf $(PNR_DIR)/top-$*/synth && mkdir -p $(PNR_DIR)/top-$*/synth
 	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(PNR_DIR)/top-$*/synth,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS),SBK_LAYOUT_SIZE) || \
 	  { tail -n 20 $(PNR_DIR)/top-$*/synth/synth.log; exit 1; }
+
+# Reset from X and the global registers, on the netlist of each build
+$(foreach b,$(BUILDS),pnr-sim-$(b)): pnr-sim-%: FORCE
+	@test -f $(PNR_DIR)/top-$*/synth/netlist.v || { echo "pnr-sim $*: no netlist, run pnr-synth-top-$*"; exit 1; }
+	@mkdir -p $(PNR_DIR)/sim-$* && \
+	  for entry in $(SOURCE_ENTRIES); do ln -sfn $(CURDIR)/$$entry $(PNR_DIR)/sim-$*/$$entry; done
+	cd $(PNR_DIR)/sim-$* && start=$$(date +%s) && \
+	  $(call netlist_sim_cmd,$(abspath $(PNR_DIR)/top-$*/synth/netlist.v),dv/netlist/tb_netlist.sv,tb_netlist,$(if $(filter rx,$*),SBK_TB_RX)) \
+	  > sim.log 2>&1; status=$$?; \
+	  echo "wall $$(( $$(date +%s) - start )) s" >> sim.log; \
+	  tail -n 3 sim.log; \
+	  test $$status -eq 0 && grep -q '^$(SIM_PASS_MARK)' sim.log
 
 $(foreach l,$(LAYOUTS),pnr-report-$(l)): pnr-report-%: FORCE
 	@$(call pnr_report_cmd,$(PNR_DIR)/$*/flow,$($*.top),$*) | tee $(PNR_DIR)/$*/summary.txt
