@@ -241,6 +241,7 @@ module tb_netlist;
   // ===========================================================================
 
   initial begin
+    int unsigned idle_cycles;
     psel       = 1'b0;
     penable    = 1'b0;
     pwrite     = 1'b0;
@@ -262,7 +263,10 @@ module tb_netlist;
     apb_read(STATUS_ADDR,     32'd0,         "STATUS");
     apb_read(IRQ_ENABLE_ADDR, 32'd0,         "IRQ_ENABLE");
     apb_read(CONTROL_ADDR,    CONTROL_VALUE, "CONTROL");
-    repeat (32) @(posedge core_clk);
+
+    // +SBK_IDLE_CYCLES lengthens the run, to time the netlist
+    if (!$value$plusargs("SBK_IDLE_CYCLES=%d", idle_cycles)) idle_cycles = 32;
+    repeat (idle_cycles) @(posedge core_clk);
 
     if (errors != 0) $fatal(1, "netlist test failed with %0d errors after %0d cycles", errors, cycle);
     $display("TEST PASSED netlist reset and registers, %0d core cycles", cycle);
