@@ -318,3 +318,128 @@ offload build meets it at +7.3 ps. The estimate of the same stage meets
 the clock in both builds. The latest path of the offload estimate, the
 hypothesis stage at +43 ps, stayed between +43 ps and +114 ps over the
 last three runs of ``make synth``.
+
+5. Layout
+=========
+
+5.1 Flow
+--------
+
+The builds are laid out at the layout size (``SBK_LAYOUT_SIZE``, N =
+4,096, windows of up to 256 phases) unit by unit, because each build is
+about 780,000 cells at that size. A unit is synthesized alone, with its
+interface ports flattened into one port per modport member (such as
+``results.valid``), its parameters as in the build and every register
+kept in its own polarity. The netlist is then placed and routed by the
+OpenROAD flow scripts on the ASAP7 platform with ``pnr/config.mk`` and
+``syn/sbk.sdc``. The units ``u_wipe`` and ``u_peak`` are the same RTL in
+both builds and are laid out once. ``u_ingest``, ``u_sched`` and
+``u_regs`` differ by build and are laid out for each.
+
+A unit's clock and reset are ``clk`` and ``rst_n``, which the constraint
+file takes in place of ``core_clk`` and ``core_rst_n``, and every port of
+a unit is given the delays of a top-level port of its clock domain
+(section 2.1). The layout sets ``SBK_TIME_RESETS=1``, so the reset inputs
+are timed like any other input once the flow has buffered them. Timing is
+signed off at two corners after extraction of the routed wires, as listed
+below.
+
+.. table:: Layout corners
+
+   ======= ============================= ==================================
+   Corner  Cell libraries                Checks
+   ======= ============================= ==================================
+   WC      ASAP7 RVT SS, fakeram macros  Setup and hold, core_clk, fe_clk
+   BC      ASAP7 RVT FF, fakeram macros  Setup and hold, core_clk, fe_clk
+   ======= ============================= ==================================
+
+The layout settings that are not the platform's defaults are given in the
+following table.
+
+.. table:: Layout settings (``pnr/config.mk``)
+
+   ======================= ============== ====================================
+   Setting                 Value          Reason
+   ======================= ============== ====================================
+   CORE_UTILIZATION        40 %           Room for buffering and the halos
+   PLACE_DENSITY           0.55
+   MACRO_PLACE_HALO        8 um           Channel for the pins of a 64-bit
+                                          macro, which sit on one edge
+   HOLD_SLACK_MARGIN       15 ps          Hold repair aims above the 10 ps
+                                          hold uncertainty
+   POST_MACRO_PLACE_TCL    macro_grid.tcl Macro pins between M5 tracks
+   POST_FINAL_REPORT_TCL   corners.tcl    Worst paths at each corner
+   ======================= ============== ====================================
+
+Every macro is moved after macro placement, by less than half a track
+pitch, so that its M4 pins are centred on M4 tracks and lie midway
+between two M5 tracks. The router reaches such a pin along M4 from
+outside the macro. Where an M5 track crossed a pin, the router dropped
+vias onto the pins, which came within 24 nm of the macro's M4 supply rails
+and shorted adjacent pins, and ``u_ingest`` of the offload build ended
+with more than 300 faults at its four register files.
+
+5.2 Running Layout
+------------------
+
+The make targets of the layout are listed below. A layout of 5,000 to
+40,000 cells took 10 to 40 minutes on four threads of a shared machine.
+
+.. table:: Layout targets
+
+   ======================= ==================================================
+   Target                  Action
+   ======================= ==================================================
+   ``pnr``                 Every unit below 40,000 cells, then
+                           ``pnr-report`` and ``pnr-eq``
+   ``pnr-UNIT``            Synthesis and layout of one unit
+   ``pnr-synth-UNIT``      Synthesis of one unit alone
+   ``pnr-flow-UNIT``       Layout of the last netlist of ``pnr-synth-UNIT``
+   ``pnr-report``          Figures of every layout
+   ``pnr-eq``              Equivalence of every routed netlist with its RTL
+   ``pnr-synth-top-BUILD`` Synthesis of a whole build at the layout size
+   ``pnr-sim-BUILD``       Reset and register test of that netlist
+   ======================= ==================================================
+
+The units are named ``ax-ingest``, ``rx-ingest``, ``wipe``, ``peak``,
+``ax-sched``, ``rx-sched``, ``ax-regs`` and ``rx-regs``, and ``fft``,
+``xmul`` and ``comb`` for the units that ``pnr`` leaves out. The report of
+a layout fails when a file, metric or report section that it reads is
+missing, when a net is left unrouted, and on any router DRC fault, antenna
+fault or negative slack. The files of each unit are written under
+``build/pnr/UNIT`` (``synth``, ``flow``, ``eq`` and ``summary.txt``).
+
+5.3 Results
+-----------
+
+The figures below were measured by ``make pnr`` (``pnr-UNIT``, then
+``pnr-report-UNIT``) at the layout size, with the RTL of this revision.
+Cells are those of the routed netlist without tap and fill cells, macros
+excluded, and the synthesized count is that of ``pnr-synth-UNIT``. Area
+is that of the cells and macros, and slacks are the worst register, port
+and crossing paths after extraction. Each layout took 12 to 21 minutes
+on four threads of a loaded eight-core machine.
+
+.. table:: Layouts at the layout size (``make pnr``)
+
+   ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
+   Unit       Synth.   Routed   Macros Area um2 WC     WC     BC     BC     Nets      DRC
+              cells    cells                    setup  hold   setup  hold   routed
+   ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
+   ax-ingest  5,099    6,771    4      1,996    +326.7 +43.7  +566.2 +17.1  all 7,314 0
+   wipe       34,052   37,399   0      5,641    +154.9 +41.5  +556.3 +13.4  all       0
+                                                                            40,868
+   peak       37,095   41,169   0      5,746    +232.9 +43.3  +728.1 +14.2  all       0
+                                                                            42,011
+   ax-sched   20,854   25,805   6      4,059    +210.9 +46.3  +483.3 +14.3  all       0
+                                                                            27,910
+   rx-sched   20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all       0
+                                                                            25,607
+   rx-regs    32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all       0
+                                                                            41,727
+   ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
+
+Slacks are in picoseconds. No layout has an antenna fault. The hold slack
+at the fast corner (BC) is the smallest figure of every unit, at 12 to 17
+ps, against the 15 ps hold margin of the repair and the 10 ps hold
+uncertainty of the clock.
