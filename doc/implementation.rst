@@ -443,3 +443,73 @@ Slacks are in picoseconds. No layout has an antenna fault. The hold slack
 at the fast corner (BC) is the smallest figure of every unit, at 12 to 17
 ps, against the 15 ps hold margin of the repair and the 10 ps hold
 uncertainty of the clock.
+
+5.4 Equivalence
+---------------
+
+Each routed netlist is proved equal to the RTL of its unit at the layout
+size by ``make pnr-eq`` (``pnr-eq-UNIT``). The reference is written from
+the RTL with the unit's parameters, the macros are compared at their pins,
+registers are matched freely (mode ``replace``) and the stages of the
+unit's synthesis guide the search. A proof that ends without an answer
+within its budget of 3,000 s fails. The results are listed below.
+
+.. table:: Equivalence of the routed netlists (``make pnr-eq``)
+
+   ========== ============ ============ =====================================
+   Unit       Result       Proof time   An x of the RTL
+   ========== ============ ============ =====================================
+   ax-ingest  Equivalent   27 s         Any value (constant x in the RTL)
+   wipe       Equivalent   222 s        Any value (constant x in the RTL)
+   peak       Equivalent   308 s        Must agree (none found)
+   ax-sched   Equivalent   166 s        Any value (constant x in the RTL)
+   rx-sched   Equivalent   195 s        Any value (constant x in the RTL)
+   rx-regs    Equivalent   195 s        Any value (constant x in the RTL)
+   ========== ============ ============ =====================================
+
+Where the reference holds an x, the check lets the netlist take any value
+there, because the RTL gives none.
+
+5.5 Units Not Laid Out
+----------------------
+
+Three units stay above 40,000 cells at the layout size, and no reduced
+size has been defined for them, so they have not been laid out. Their
+cells in the offload build synthesized whole at the layout size (``make
+pnr-synth-top-ax``) are given below.
+
+.. table:: Units above 40,000 cells at the layout size
+
+   ========= ======== ========= ================================================
+   Unit      Cells    Area um2  Reason for the size
+   ========= ======== ========= ================================================
+   u_comb    443,368  80,269    64 accumulation and 64 squaring lanes, which
+                                do not depend on N
+   u_fft     155,938  31,119    12 stages of four lanes
+   u_xmul    60,226   43,106    The spectrum product and 100 macros
+   ========= ======== ========= ================================================
+
+A reduced size of the combiner would need its lane counts, now constants
+of ``sbk_comb_pkg``, as parameters whose defaults keep the product
+unchanged. The units have not been assembled into a layout of a whole
+build, and the wires between units are not timed.
+
+5.6 Netlist Simulation
+----------------------
+
+``make pnr-sim-BUILD`` runs ``dv/netlist/tb_netlist.sv`` on the netlist of
+``pnr-synth-top-BUILD`` in four states from X, with the ASAP7 cell models
+without timing and the project's macro models. The test holds both resets
+for ten front-end cycles, requires every control output (PREADY, the AXI
+valid and ready outputs) to be 0 from the third cycle of reset, and
+requires them, irq and PSLVERR to be known from the second cycle after
+reset on. It then reads ID, BUILD, VERSION, STATUS, IRQ_ENABLE and CONTROL
+and compares each with its reset value from ``doc/interface.rst``.
+
+The top-level testbench of ``dv/tb`` cannot run on a netlist, because its
+monitors are bound to the buses between the units, which the netlist does
+not keep by name, and the AXI memory model takes its requests from one of
+them. A job from submission to its record has therefore not been simulated
+on a netlist. The offload netlist of 781,275 cells ran at about 61 core
+cycles per second on idle, so the 106,000 cycles of ``dual_short`` would
+take at least half an hour even with the monitors in place.
