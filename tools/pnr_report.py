@@ -46,11 +46,13 @@ def parse_corners(path):
     sections = re.split(r"^== corner (\w+) (\w+)\s*$", path.read_text(), flags=re.M)
     slacks = {}
     for corner, check, body in zip(sections[1::3], sections[2::3], sections[3::3]):
+        # One worst path for each path group, each with its slack
         found = re.findall(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)\s*$", body, re.M)
-        if len(found) != 1:
+        starts = re.findall(r"^Startpoint: ", body, re.M)
+        if not found or len(found) != len(starts):
             raise ReportError(f"{path}: corner {corner} {check}: "
-                              f"{len(found)} slack lines, expected 1")
-        slacks[(corner, check)] = float(found[0][0])
+                              f"{len(found)} slack lines for {len(starts)} paths")
+        slacks[(corner, check)] = min(float(value) for value, _ in found)
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slacks:
