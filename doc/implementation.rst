@@ -418,7 +418,9 @@ Cells are those of the routed netlist without tap and fill cells, macros
 excluded, and the synthesized count is that of ``pnr-synth-UNIT``. Area
 is that of the cells and macros, and slacks are the worst register, port
 and crossing paths after extraction. Each layout took 12 to 21 minutes
-on four threads of a loaded eight-core machine.
+on four threads of a loaded eight-core machine. Every unit below 40,000
+cells has been laid out, so both builds are covered but for the three
+units of section 5.5.
 
 .. table:: Layouts at the layout size (``make pnr``)
 
@@ -435,14 +437,22 @@ on four threads of a loaded eight-core machine.
                                                                             27,910
    rx-sched   20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all       0
                                                                             25,607
+   rx-ingest  7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all       0
+                                                                            14,520
    rx-regs    32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all       0
                                                                             41,727
+   ax-regs    32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all       0
+                                                                            43,078
    ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
 
 Slacks are in picoseconds. No layout has an antenna fault. The hold slack
-at the fast corner (BC) is the smallest figure of every unit, at 12 to 17
-ps, against the 15 ps hold margin of the repair and the 10 ps hold
-uncertainty of the clock.
+at the fast corner (BC) is the smallest figure of every unit, at 12 to 24
+ps beyond the 10 ps hold uncertainty of the clock. The slacks of
+``rx-ingest`` are the worst over its three path groups (``core_clk``,
+``fe_clk`` and the maximum delay between the clocks, which has 1,361 ps
+to spare at WC). Three units grow past 40,000 cells in layout (``peak``,
+``rx-regs`` and ``ax-regs``) through buffers and repair, from fewer than
+40,000 in synthesis.
 
 5.4 Equivalence
 ---------------
@@ -464,11 +474,17 @@ within its budget of 3,000 s fails. The results are listed below.
    peak       Equivalent   308 s        Must agree (none found)
    ax-sched   Equivalent   166 s        Any value (constant x in the RTL)
    rx-sched   Equivalent   195 s        Any value (constant x in the RTL)
+   rx-ingest  Equivalent   28 s         Any value (constant x in the RTL)
    rx-regs    Equivalent   195 s        Any value (constant x in the RTL)
+   ax-regs    Equivalent   140 s        Any value (constant x in the RTL)
    ========== ============ ============ =====================================
 
 Where the reference holds an x, the check lets the netlist take any value
-there, because the RTL gives none.
+there, because the RTL gives none. ``rx-ingest`` has two clocks, so its
+proof leaves out the check for glitches on clocks and resets, and
+crossings between the clocks are covered by the constraints alone. The
+check fails as it should on a copy of the routed ``ax-ingest`` netlist
+with one AND gate changed to an OR gate.
 
 5.5 Units Not Laid Out
 ----------------------
@@ -505,6 +521,11 @@ valid and ready outputs) to be 0 from the third cycle of reset, and
 requires them, irq and PSLVERR to be known from the second cycle after
 reset on. It then reads ID, BUILD, VERSION, STATUS, IRQ_ENABLE and CONTROL
 and compares each with its reset value from ``doc/interface.rst``.
+
+Both builds pass (``make pnr-sim-ax`` and ``make pnr-sim-rx``), on
+netlists of 781,275 cells (offload) and 795,905 cells (receiver). The test
+fails as it should on a copy of the offload netlist whose register unit
+never sees the reset: its outputs are X in reset.
 
 The top-level testbench of ``dv/tb`` cannot run on a netlist, because its
 monitors are bound to the buses between the units, which the netlist does
