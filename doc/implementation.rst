@@ -327,7 +327,7 @@ last three runs of ``make synth``.
 
 The builds are laid out at the layout size (``SBK_LAYOUT_SIZE``, N =
 4,096, windows of up to 256 phases) unit by unit, because each build is
-about 780,000 cells at that size. A unit is synthesized alone, with its
+780,000 to 800,000 cells at that size. A unit is synthesized alone, with its
 interface ports flattened into one port per modport member (such as
 ``results.valid``), its parameters as in the build and every register
 kept in its own polarity. The netlist is then placed and routed by the
@@ -365,8 +365,8 @@ following table.
    PLACE_DENSITY           0.55
    MACRO_PLACE_HALO        8 um           Channel for the pins of a 64-bit
                                           macro, which sit on one edge
-   HOLD_SLACK_MARGIN       15 ps          Hold repair aims above the 10 ps
-                                          hold uncertainty
+   HOLD_SLACK_MARGIN       15 ps          Hold repair aims at 15 ps of
+                                          slack before routing
    POST_MACRO_PLACE_TCL    macro_grid.tcl Macro pins between M5 tracks
    POST_FINAL_REPORT_TCL   corners.tcl    Worst paths at each corner
    ======================= ============== ====================================
