@@ -382,8 +382,8 @@ with more than 300 faults at its four register files.
 5.2 Running Layout
 ------------------
 
-The make targets of the layout are listed below. A layout of 5,000 to
-40,000 cells took 10 to 40 minutes on four threads of a shared machine.
+The make targets of the layout are listed below. The flow runs under
+``nice`` on four threads (``PNR_CORES``).
 
 .. table:: Layout targets
 
