@@ -173,7 +173,7 @@ $(foreach b,$(BUILDS),synth-$(b)): synth-%: FORCE
 	done
 	@test -f $($*.files) || { echo "synth $*: file list $($*.files) is missing"; exit 1; }
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
-	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(SYNTH_DIR)/$*,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS),,$(SYNTH_PARTS)) || \
+	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(SYNTH_DIR)/$*,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS),,,,$(SYNTH_PARTS)) || \
 	  { tail -n 20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
 
 # Hold of the netlist that synth-BUILD left, without synthesizing again
@@ -188,6 +188,98 @@ $(foreach b,$(BUILDS),synth-hold-$(b)): synth-hold-%: FORCE
 
 $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 	@$(call synth_report_cmd,$(SYNTH_DIR)/$*,$*,$($*.units),$($*.crossing),$(SYNTH_PARTS)) | tee $(SYNTH_DIR)/$*/summary.txt
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+# Every layout is one unit at the layout size, synthesized alone with its
+# interface ports flattened, then placed and routed by the OpenROAD flow
+# with pnr/config.mk and syn/sbk.sdc. The data path units are the same RTL
+# in both builds and are laid out once. fft, xmul and comb stay above
+# 40,000 cells at the layout size, so pnr leaves them out.
+PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
+                    rx-sched ax-sched rx-regs ax-regs
+LARGE_LAYOUTS    := fft xmul comb
+LAYOUTS          := $(PNR_LAYOUTS) $(LARGE_LAYOUTS)
+ax-ingest.top    := sbk_ingest_ax
+ax-ingest.files  := rtl/sbk_ax.f
+rx-ingest.top    := sbk_ingest_rx
+rx-ingest.files  := rtl/sbk_rx.f
+rx-ingest.resets := rst_n fe_rst_n
+rx-ingest.crossing := yes
+wipe.top         := sbk_wipe
+fft.top          := sbk_fft
+xmul.top         := sbk_xmul
+comb.top         := sbk_comb
+peak.top         := sbk_peak
+rx-sched.top     := sbk_sched
+rx-sched.params  := RECEIVER=1
+ax-sched.top     := sbk_sched
+ax-sched.params  := RECEIVER=0
+rx-regs.top      := sbk_regs
+rx-regs.files    := rtl/sbk_rx.f
+rx-regs.params   := RECEIVER=1
+ax-regs.top      := sbk_regs
+ax-regs.params   := RECEIVER=0
+
+layout_files      = $(or $($(1).files),rtl/sbk_ax.f)
+layout_resets     = $(or $($(1).resets),rst_n)
+
+PNR_DIR          := $(BUILD_DIR)/pnr
+PNR_SDC          := syn/sbk.sdc
+PNR_CONFIG       := pnr/config.mk
+PNR_CORES        ?= 4
+
+.PHONY: pnr pnr-report pnr-eq \
+        $(foreach l,$(LAYOUTS),pnr-$(l) pnr-synth-$(l) pnr-flow-$(l) pnr-report-$(l) pnr-eq-$(l)) \
+        $(foreach b,$(BUILDS),pnr-synth-top-$(b) pnr-sim-$(b))
+
+# Every unit in turn, then the figures and the proofs
+pnr: $(foreach l,$(PNR_LAYOUTS),pnr-$(l))
+	@$(MAKE) --no-print-directory pnr-report pnr-eq
+
+pnr-report: $(foreach l,$(PNR_LAYOUTS),pnr-report-$(l))
+
+pnr-eq: $(foreach l,$(PNR_LAYOUTS),pnr-eq-$(l))
+
+$(foreach l,$(LAYOUTS),pnr-synth-$(l)): pnr-synth-%: FORCE
+	@rm -rf $(PNR_DIR)/$*/synth && mkdir -p $(PNR_DIR)/$*/synth
+	$(call synth_cmd,$($*.top),$(call layout_files,$*),$(SYNTH_SDC),$(PNR_DIR)/$*/synth,,$(call layout_resets,$*),$($*.crossing),$(SYNTH_LIBS),SBK_LAYOUT_SIZE,$($*.params),$(PNR_DIR)/$*/synth/stages) || \
+	  { tail -n 20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+
+$(foreach l,$(LAYOUTS),pnr-$(l)): pnr-%: pnr-synth-%
+	@$(MAKE) --no-print-directory pnr-flow-$*
+
+# Layout alone, from the netlist of the last pnr-synth run
+$(foreach l,$(LAYOUTS),pnr-flow-$(l)): pnr-flow-%: FORCE
+	@test -f $(PNR_DIR)/$*/synth/netlist.v || { echo "pnr $*: no netlist, run pnr-synth-$*"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*/flow
+	$(call pnr_cmd,$($*.top),$(PNR_DIR)/$*/synth/netlist.v,$(PNR_DIR)/$*/flow,$(PNR_CONFIG),$(PNR_SDC))
+
+# Whole builds at the layout size, for the netlist simulation
+$(foreach b,$(BUILDS),pnr-synth-top-$(b)): pnr-synth-top-%: FORCE
+	@rm -rf $(PNR_DIR)/top-$*/synth && mkdir -p $(PNR_DIR)/top-$*/synth
+	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(PNR_DIR)/top-$*/synth,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS),SBK_LAYOUT_SIZE) || \
+	  { tail -n 20 $(PNR_DIR)/top-$*/synth/synth.log; exit 1; }
+
+# Reset from X and the global registers, on the netlist of each build
+$(foreach b,$(BUILDS),pnr-sim-$(b)): pnr-sim-%: FORCE
+	@test -f $(PNR_DIR)/top-$*/synth/netlist.v || { echo "pnr-sim $*: no netlist, run pnr-synth-top-$*"; exit 1; }
+	@mkdir -p $(PNR_DIR)/sim-$* && \
+	  for entry in $(SOURCE_ENTRIES); do ln -sfn $(CURDIR)/$$entry $(PNR_DIR)/sim-$*/$$entry; done
+	cd $(PNR_DIR)/sim-$* && start=$$(date +%s) && \
+	  $(call netlist_sim_cmd,$(abspath $(PNR_DIR)/top-$*/synth/netlist.v),dv/netlist/tb_netlist.sv,tb_netlist,$(if $(filter rx,$*),SBK_TB_RX)) \
+	  > sim.log 2>&1; status=$$?; \
+	  echo "wall $$(( $$(date +%s) - start )) s" >> sim.log; \
+	  tail -n 3 sim.log; \
+	  test $$status -eq 0 && grep -q '^$(SIM_PASS_MARK)' sim.log
+
+$(foreach l,$(LAYOUTS),pnr-report-$(l)): pnr-report-%: FORCE
+	@$(call pnr_report_cmd,$(PNR_DIR)/$*/flow,$($*.top),$*) | tee $(PNR_DIR)/$*/summary.txt
+
+$(foreach l,$(LAYOUTS),pnr-eq-$(l)): pnr-eq-%: FORCE
+	$(call eq_cmd,$($*.top),$(call layout_files,$*),$(PNR_DIR)/$*,SBK_LAYOUT_SIZE,$($*.params))
 
 # =============================================================================
 # Housekeeping

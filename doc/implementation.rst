@@ -411,3 +411,230 @@ interrupt, APB and AXI outputs come straight from registers. Both kinds
 are left to the hold repair of layout, which has not been run on these
 netlists.
 
+The one remaining miss is the normalizing stage of the float conversion in
+the squaring lanes of ``u_comb`` in the receiver build, from ``length_q``
+to ``stat``, at \-27.5 ps on three lanes. ``length_q`` drives the shift
+and the exponent sum of its lane through one small inverter with 24 loads,
+and the exponent range test selects all 24 bits of the statistic word, so
+the unbuffered netlist overstates this path. Its best slack was +36.6 ps,
+in the receiver build of the run before the scheduler change, and the
+offload build meets it at +7.3 ps. The estimate of the same stage meets
+the clock in both builds. The latest path of the offload estimate, the
+hypothesis stage at +43 ps, stayed between +43 ps and +114 ps over the
+last three runs of ``make synth``.
+
+5. Layout
+=========
+
+5.1 Flow
+--------
+
+The builds are laid out at the layout size (``SBK_LAYOUT_SIZE``, N =
+4,096, windows of up to 256 phases) unit by unit, because each build is
+780,000 to 800,000 cells at that size. A unit is synthesized alone, with its
+interface ports flattened into one port per modport member (such as
+``results.valid``), its parameters as in the build and every register
+kept in its own polarity. The netlist is then placed and routed by the
+OpenROAD flow scripts on the ASAP7 platform with ``pnr/config.mk`` and
+``syn/sbk.sdc``. The units ``u_wipe`` and ``u_peak`` are the same RTL in
+both builds and are laid out once. ``u_ingest``, ``u_sched`` and
+``u_regs`` differ by build and are laid out for each.
+
+A unit's clock and reset are ``clk`` and ``rst_n``, which the constraint
+file takes in place of ``core_clk`` and ``core_rst_n``, and every port of
+a unit is given the delays of a top-level port of its clock domain
+(section 2.1). The layout sets ``SBK_TIME_RESETS=1``, so the reset inputs
+are timed like any other input once the flow has buffered them. Timing is
+signed off at two corners after extraction of the routed wires, as listed
+below.
+
+.. table:: Layout corners
+
+   ======= ============================= ==================================
+   Corner  Cell libraries                Checks
+   ======= ============================= ==================================
+   WC      ASAP7 RVT SS, fakeram macros  Setup and hold, core_clk, fe_clk
+   BC      ASAP7 RVT FF, fakeram macros  Setup and hold, core_clk, fe_clk
+   ======= ============================= ==================================
+
+The layout settings that are not the platform's defaults are given in the
+following table.
+
+.. table:: Layout settings (``pnr/config.mk``)
+
+   ======================= ============== ====================================
+   Setting                 Value          Reason
+   ======================= ============== ====================================
+   CORE_UTILIZATION        40 %           Room for buffering and the halos
+   PLACE_DENSITY           0.55
+   MACRO_PLACE_HALO        8 um           Channel for the pins of a 64-bit
+                                          macro, which sit on one edge
+   HOLD_SLACK_MARGIN       15 ps          Hold repair aims at 15 ps of
+                                          slack before routing
+   POST_MACRO_PLACE_TCL    macro_grid.tcl Macro pins between M5 tracks
+   POST_FINAL_REPORT_TCL   corners.tcl    Worst paths at each corner
+   ======================= ============== ====================================
+
+Every macro is moved after macro placement, by less than half a track
+pitch, so that its M4 pins are centred on M4 tracks and lie midway
+between two M5 tracks. The router reaches such a pin along M4 from
+outside the macro. Where an M5 track crossed a pin, the router dropped
+vias onto the pins, which came within 24 nm of the macro's M4 supply rails
+and shorted adjacent pins, and ``u_ingest`` of the offload build ended
+with more than 300 faults at its four register files.
+
+5.2 Running Layout
+------------------
+
+The make targets of the layout are listed below. The flow runs under
+``nice`` on four threads (``PNR_CORES``).
+
+.. table:: Layout targets
+
+   ======================= ==================================================
+   Target                  Action
+   ======================= ==================================================
+   ``pnr``                 Every unit below 40,000 cells, then
+                           ``pnr-report`` and ``pnr-eq``
+   ``pnr-UNIT``            Synthesis and layout of one unit
+   ``pnr-synth-UNIT``      Synthesis of one unit alone
+   ``pnr-flow-UNIT``       Layout of the last netlist of ``pnr-synth-UNIT``
+   ``pnr-report``          Figures of every layout
+   ``pnr-eq``              Equivalence of every routed netlist with its RTL
+   ``pnr-synth-top-BUILD`` Synthesis of a whole build at the layout size
+   ``pnr-sim-BUILD``       Reset and register test of that netlist
+   ======================= ==================================================
+
+The units are named ``ax-ingest``, ``rx-ingest``, ``wipe``, ``peak``,
+``ax-sched``, ``rx-sched``, ``ax-regs`` and ``rx-regs``, and ``fft``,
+``xmul`` and ``comb`` for the units that ``pnr`` leaves out. The report of
+a layout fails when a file, metric or report section that it reads is
+missing, when a net is left unrouted, and on any router DRC fault, antenna
+fault or negative slack. The files of each unit are written under
+``build/pnr/UNIT`` (``synth``, ``flow``, ``eq`` and ``summary.txt``).
+
+5.3 Results
+-----------
+
+The figures below were measured by ``make pnr`` (``pnr-UNIT``, then
+``pnr-report-UNIT``) at the layout size, with the RTL of this revision.
+Cells are those of the routed netlist without tap and fill cells, macros
+excluded, and the synthesized count is that of ``pnr-synth-UNIT``. Area
+is that of the cells and macros, and slacks are the worst register, port
+and crossing paths after extraction. Each layout took 12 to 21 minutes
+on four threads of a loaded eight-core machine. Every unit below 40,000
+cells has been laid out, so both builds are covered but for the three
+units of section 5.5.
+
+.. table:: Layouts at the layout size (``make pnr``)
+
+   ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
+   Unit       Synth.   Routed   Macros Area um2 WC     WC     BC     BC     Nets      DRC
+              cells    cells                    setup  hold   setup  hold   routed
+   ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
+   ax-ingest  5,099    6,771    4      1,996    +326.7 +43.7  +566.2 +17.1  all 7,314 0
+   wipe       34,052   37,399   0      5,641    +154.9 +41.5  +556.3 +13.4  all       0
+                                                                            40,868
+   peak       37,095   41,169   0      5,746    +232.9 +43.3  +728.1 +14.2  all       0
+                                                                            42,011
+   ax-sched   20,854   25,805   6      4,059    +210.9 +46.3  +483.3 +14.3  all       0
+                                                                            27,910
+   rx-sched   20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all       0
+                                                                            25,607
+   rx-ingest  7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all       0
+                                                                            14,520
+   rx-regs    32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all       0
+                                                                            41,727
+   ax-regs    32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all       0
+                                                                            43,078
+   ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
+
+Slacks are in picoseconds. No layout has an antenna fault. The hold slack
+at the fast corner (BC) is the smallest figure of every unit, at 12 to 24
+ps beyond the 10 ps hold uncertainty of the clock. The slacks of
+``rx-ingest`` are the worst over its three path groups (``core_clk``,
+``fe_clk`` and the maximum delay between the clocks, which has 1,361 ps
+to spare at WC). Three units grow past 40,000 cells in layout (``peak``,
+``rx-regs`` and ``ax-regs``) through buffers and repair, from fewer than
+40,000 in synthesis.
+
+5.4 Equivalence
+---------------
+
+Each routed netlist is proved equal to the RTL of its unit at the layout
+size by ``make pnr-eq`` (``pnr-eq-UNIT``). The reference is written from
+the RTL with the unit's parameters, the macros are compared at their pins,
+registers are matched freely (mode ``replace``) and the stages of the
+unit's synthesis guide the search. A proof that ends without an answer
+within its budget of 3,000 s fails. The results are listed below.
+
+.. table:: Equivalence of the routed netlists (``make pnr-eq``)
+
+   ========== ============ ============ =====================================
+   Unit       Result       Proof time   An x of the RTL
+   ========== ============ ============ =====================================
+   ax-ingest  Equivalent   27 s         Any value (constant x in the RTL)
+   wipe       Equivalent   222 s        Any value (constant x in the RTL)
+   peak       Equivalent   308 s        Must agree (none found)
+   ax-sched   Equivalent   166 s        Any value (constant x in the RTL)
+   rx-sched   Equivalent   195 s        Any value (constant x in the RTL)
+   rx-ingest  Equivalent   28 s         Any value (constant x in the RTL)
+   rx-regs    Equivalent   195 s        Any value (constant x in the RTL)
+   ax-regs    Equivalent   140 s        Any value (constant x in the RTL)
+   ========== ============ ============ =====================================
+
+Where the reference holds an x, the check lets the netlist take any value
+there, because the RTL gives none. ``rx-ingest`` has two clocks, so its
+proof leaves out the check for glitches on clocks and resets, and
+crossings between the clocks are covered by the constraints alone. The
+check fails as it should on a copy of the routed ``ax-ingest`` netlist
+with one AND gate changed to an OR gate.
+
+5.5 Units Not Laid Out
+----------------------
+
+Three units stay above 40,000 cells at the layout size, and no reduced
+size has been defined for them, so they have not been laid out. Their
+cells in the offload build synthesized whole at the layout size (``make
+pnr-synth-top-ax``) are given below.
+
+.. table:: Units above 40,000 cells at the layout size
+
+   ========= ======== ========= ================================================
+   Unit      Cells    Area um2  Reason for the size
+   ========= ======== ========= ================================================
+   u_comb    443,368  80,269    64 accumulation and 64 squaring lanes, which
+                                do not depend on N
+   u_fft     155,938  31,119    12 stages of four lanes
+   u_xmul    60,226   43,106    The spectrum product and 100 macros
+   ========= ======== ========= ================================================
+
+A reduced size of the combiner would need its lane counts, now constants
+of ``sbk_comb_pkg``, as parameters whose defaults keep the product
+unchanged. The units have not been assembled into a layout of a whole
+build, and the wires between units are not timed.
+
+5.6 Netlist Simulation
+----------------------
+
+``make pnr-sim-BUILD`` runs ``dv/netlist/tb_netlist.sv`` on the netlist of
+``pnr-synth-top-BUILD`` in four states from X, with the ASAP7 cell models
+without timing and the project's macro models. The test holds both resets
+for ten front-end cycles, requires every control output (PREADY, the AXI
+valid and ready outputs) to be 0 from the third cycle of reset, and
+requires them, irq and PSLVERR to be known from the second cycle after
+reset on. It then reads ID, BUILD, VERSION, STATUS, IRQ_ENABLE and CONTROL
+and compares each with its reset value from ``doc/interface.rst``.
+
+Both builds pass (``make pnr-sim-ax`` and ``make pnr-sim-rx``), on
+netlists of 781,275 cells (offload) and 795,905 cells (receiver). The test
+fails as it should on a copy of the offload netlist whose register unit
+never sees the reset: its outputs are X in reset.
+
+The top-level testbench of ``dv/tb`` cannot run on a netlist, because its
+monitors are bound to the buses between the units, which the netlist does
+not keep by name, and the AXI memory model takes its requests from one of
+them. A job from submission to its record has therefore not been simulated
+on a netlist. The offload netlist of 781,275 cells ran at about 61 core
+cycles per second on idle, so the 106,000 cycles of ``dual_short`` would
+take at least half an hour even with the monitors in place.

@@ -148,18 +148,22 @@ SYN_THREADS      ?= $(NPROC)
 
 # The script writes the netlist and the raw reports into OUT, and the run's
 # messages go to OUT/synth.log, where the report step finds the estimate.
-# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES,PARTS)
+# A run for layout also names the parameters of its top and the folder of
+# the inner stages that guide the equivalence check.
+# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES,PARAMETERS,STAGES,PARTS)
 synth_cmd = $(SYN) $(SYN_SCRIPT) \
   top=$(1) \
   files=$(2) \
   sdc=$(3) \
   out=$(4) \
   "units=$(5)" \
-  "parts=$(10)" \
+  "parts=$(12)" \
   "resets=$(6)" \
   crossing=$(if $(7),1,0) \
   "libs=$(8)" \
   "defines=$(9)" \
+  "parameters=$(10)" \
+  stages=$(11) \
   threads=$(SYN_THREADS) \
   > $(4)/synth.log 2>&1
 
@@ -191,13 +195,67 @@ hold_cmd = HOLD_TOP=$(1) \
   > $(2)/hold.log 2>&1
 
 # =============================================================================
-# Other flow tools, versions only
+# Place and route (laypnr running the OpenROAD flow scripts)
+# =============================================================================
+
+PNR              := laypnr
+PNR_VERSION      := $(PNR) -version
+PNR_REPORT       := tools/pnr_report.py
+PNR_NICE         ?= nice -n 10
+
+# The flow runs in OUT/ with its own make, so none of this make's flags
+# reach it. The SDC reads SBK_TIME_RESETS from the environment.
+# $(call pnr_cmd,TOP,NETLIST,OUT,CONFIG,SDC)
+pnr_cmd = mkdir -p $(3) && cd $(3) && \
+  env MAKEFLAGS= MAKELEVEL= $(PNR_NICE) make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(4)) \
+  WORK_HOME=$(abspath $(3)) \
+  OPENROAD_EXE=$$(command -v $(PNR)) \
+  NUM_CORES=$(PNR_CORES) \
+  SBK_UNIT=$(1) \
+  SBK_NETLIST=$(abspath $(2)) \
+  SBK_SDC=$(abspath $(5)) \
+  "SBK_MACROS=$(ASAP7_MACROS)" \
+  > $(abspath $(3))/flow.log 2>&1 || \
+  { tail -n 30 $(abspath $(3))/flow.log; exit 1; }
+
+# $(call pnr_report_cmd,FLOW,TOP,NAME)
+pnr_report_cmd = python3 $(PNR_REPORT) $(1) --top $(2) --name $(3)
+
+# =============================================================================
+# Netlist simulation (Poppy)
+# =============================================================================
+
+NETLIST_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_CELLS     = $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) $(NETLIST_CELL_DIR)/empty.v
+
+# Four-state from X, with the cells' timing off. Run from the test's own
+# folder, see work_dir.
+# $(call netlist_sim_cmd,NETLIST,TB,TOP,DEFINES)
+netlist_sim_cmd = $(SIM) $(SIM_FLAGS) \
+  --cache cache \
+  -nospecify \
+  $(addprefix +define+,$(4)) \
+  $(addprefix -v ,$(NETLIST_CELLS)) \
+  -f $(MACRO_MODELS_F) \
+  $(1) \
+  $(2) \
+  --top $(3) \
+  --seed 1
+
+# =============================================================================
+# Equivalence (eqcheck)
 # =============================================================================
 
 EQ               := eqcheck
 EQ_VERSION       := $(EQ) --version
-PNR              := laypnr
-PNR_VERSION      := $(PNR) -version
+EQ_SCRIPT        := tools/pnr_eq.sh
+EQ_BUDGET_S      ?= 3000
+
+# The reference, the routed netlist and the job go to DIR/eq, and the check
+# runs in DIR, because the checker refuses inputs in its own folder.
+# $(call eq_cmd,TOP,FILES.f,DIR,DEFINES,PARAMETERS)
+eq_cmd = $(PNR_NICE) bash $(EQ_SCRIPT) $(1) $(2) $(3) "$(4)" "$(5)" "$(SYNTH_LIBS)" $(EQ_BUDGET_S)
 
 # Tools that lint, elab and test need, and every version line
 CI_TOOLS         := $(SIM) $(SYN) $(VERILATOR) $(SLANG) sby yosys
