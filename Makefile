@@ -39,9 +39,9 @@ include dv/coverage/coverage.mk
 # Top targets
 # =============================================================================
 
-.PHONY: all tools lint elab test mutants acceptance clean FORCE
+.PHONY: all tools lint elab test formal mutants acceptance clean FORCE
 
-all: lint elab test
+all: lint elab test formal
 
 # =============================================================================
 # Tool check
@@ -101,6 +101,14 @@ ifneq ($(strip $(TESTS)),)
 	  $(foreach t,$(TESTS),$(BUILD_DIR)/$(t)/result)
 endif
 	@scripts/summarize_tests.sh $(BUILD_DIR) "$(TESTS)" "$(KNOWN_FAILING)"
+
+# Every proof, in parallel, each printing its result and time as it ends
+formal:
+ifneq ($(strip $(FORMAL_TESTS)),)
+	@$(MAKE) --no-print-directory -j$(NPROC) \
+	  $(foreach t,$(FORMAL_TESTS),$(BUILD_DIR)/$(t)/result)
+endif
+	@scripts/summarize_tests.sh $(BUILD_DIR) "$(FORMAL_TESTS)" "$(FORMAL_KNOWN_FAILING)"
 
 # One-line RTL faults, each applied to a copy and run against its check
 mutants:

@@ -1,15 +1,42 @@
 # =============================================================================
-# tests.mk : SymbiYosys proofs of ingest, peak list, FIFO and job engine
+# tests.mk : SymbiYosys proofs, run by make formal
 # =============================================================================
 
-# Every task runs as its own test, so they share the cores with the
-# simulations. The proof engines are given a short TMPDIR, because ABC can
-# hang on a long one.
+# The proofs run under their own target and not under make test. Each task
+# is one proof named formal_SBY_TASK, and the proofs run in parallel.
+# A proof that is known to fail is added to FORMAL_KNOWN_FAILING.
+#
+#   $(call formal_test,SBY,TASK)
+#
+# The proof engines are given a short TMPDIR, because ABC can hang on a long
+# one. A time-out, an undecided result or a missing log fails the proof.
 FORMAL_DIR       := $(BUILD_DIR)/formal
 FORMAL_RUN       := env TMPDIR=/tmp sby -f -d
+FORMAL_TESTS     :=
+FORMAL_KNOWN_FAILING :=
 
-# $(call formal_test,SBY,TASK)
-formal_test = $(eval $(call script_test,formal_$(1)_$(2),$(FORMAL_RUN) $(FORMAL_DIR)/$(1)_$(2) formal/$(1).sby $(2)))
+define formal_rule
+$(if $(filter $(1),$(FORMAL_TESTS) $(TESTS)),$(error test $(1) is defined twice))
+FORMAL_TESTS += $(1)
+
+.PHONY: test-$(1)
+
+$(BUILD_DIR)/$(1)/result: formal/$(2).sby FORCE
+	@rm -f $$@
+	@mkdir -p $$(@D)
+	@if timeout $(TEST_TIMEOUT) $(FORMAL_RUN) $(FORMAL_DIR)/$(2)_$(3) formal/$(2).sby $(3) \
+	  > $$(@D)/sim.log 2>&1; then \
+	  echo "PASS" > $$@; \
+	else \
+	  echo "FAIL proof exit $$$$?" > $$@; \
+	fi
+	@echo "$(1): $$$$(cat $$@), $$$$(grep -o 'Elapsed clock time.*' $$(@D)/sim.log | tail -n 1)"
+
+test-$(1): $(BUILD_DIR)/$(1)/result
+	@grep -q '^PASS' $$<
+endef
+
+formal_test = $(eval $(call formal_rule,formal_$(1)_$(2),$(1),$(2)))
 
 # =============================================================================
 # Sample FIFO, both clocks free
@@ -37,7 +64,7 @@ $(call formal_test,ingest_ax,order)
 $(call formal_test,ingest_ax,reach)
 
 # =============================================================================
-# Scheduler job engine, bounded to 24 cycles
+# Scheduler job engine
 # =============================================================================
 
 $(call formal_test,sched_job,end)
