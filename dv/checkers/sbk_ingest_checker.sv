@@ -40,6 +40,18 @@ module sbk_ingest_checker
   input logic [4:0]                             bursts_in_flight,
   input logic                                   land,
   input logic                                   land_final,
+  input logic [4:0]                             slots_held,
+  input logic [4:0]                             slots_landed,
+  input logic                                   issue_fire,
+  input logic [1:0]                             issue_index,
+  input logic [3:0]                             issue_slot,
+  input logic [1:0]                             push_index,
+  input logic [3:0]                             land_slot,
+  input logic [1:0]                             land_req,
+  input logic                                   emit,
+  input logic [1:0]                             read_index,
+  input logic [3:0]                             read_slot,
+  input logic [1:0]                             read_slot_req,
 
   // sample FIFO and slot store, receiver build
   input logic                                   fe_clk,
@@ -50,7 +62,9 @@ module sbk_ingest_checker
   input logic [3:0]                             read_gray,
   input logic [1:0]                             store_write,
   input logic [1:0]                             store_read,
-  input logic                                   capture_done
+  input logic                                   capture_done,
+  input sbk_slot_state_e [1:0]                  slot_state,
+  input logic [1:0][CTX_W-1:0]                  slot_owner
 );
 
   localparam int TRACK   = 8;
@@ -203,6 +217,41 @@ module sbk_ingest_checker
     assert property (@(posedge clk) disable iff (!rst_n) land |-> rlast == land_final)
     else $error("sbk_ingest: RLAST out of place");
 
+    // Each request gets a sequence number, and each burst keeps the number
+    // of the request that issued it. A landing beat and a delivered beat
+    // must belong to that request.
+    logic [3:0][2:0]  request_seq;
+    logic [15:0][2:0] burst_seq;
+    logic [2:0]       next_seq;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        next_seq <= '0;
+      end else if (req_valid && req_ready) begin
+        request_seq[push_index] <= next_seq;
+        next_seq                <= next_seq + 1'b1;
+      end
+      if (issue_fire) burst_seq[issue_slot] <= request_seq[issue_index];
+    end
+
+    assert_slots_held :
+    assert property (@(posedge clk) disable iff (!rst_n) slots_held <= 5'd16 && slots_landed <= slots_held)
+    else $error("sbk_ingest: %0d slots held, %0d landed", slots_held, slots_landed);
+
+    assert_land_order :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      land |-> request_seq[land_req] == burst_seq[land_slot]
+    )
+    else $error("sbk_ingest: beat of slot %0d landed for the wrong request", land_slot);
+
+    assert_read_order :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      emit |-> read_slot_req == read_index && request_seq[read_index] == burst_seq[read_slot]
+    )
+    else $error("sbk_ingest: beat delivered from slot %0d of another request", read_slot);
+
     cover_full_flight :
     cover property (@(posedge clk) disable iff (!rst_n) bursts_in_flight == 5'd16);
 
@@ -232,6 +281,17 @@ module sbk_ingest_checker
     assert_store_single_port :
     assert property (@(posedge clk) disable iff (!rst_n) (store_write & store_read) == '0)
     else $error("sbk_ingest: slot written and read in one cycle");
+
+    // A held slot keeps its owner until it is free again
+    for (genvar slot = 0; slot < 2; slot++) begin : g_owner
+      assert_slot_owner :
+      assert property (
+        @(posedge clk) disable iff (!rst_n)
+        slot_state[slot] != SLOT_FREE && $past(slot_state[slot]) != SLOT_FREE |->
+            $stable(slot_owner[slot])
+      )
+      else $error("sbk_ingest: slot %0d changed owner while held", slot);
+    end
 
     assert_done_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) capture_done |=> !capture_done)
@@ -274,6 +334,18 @@ bind sbk_ingest_rx sbk_ingest_checker #(
   .bursts_in_flight ('0),
   .land             (1'b0),
   .land_final       (1'b0),
+  .slots_held       ('0),
+  .slots_landed     ('0),
+  .issue_fire       (1'b0),
+  .issue_index      ('0),
+  .issue_slot       ('0),
+  .push_index       ('0),
+  .land_slot        ('0),
+  .land_req         ('0),
+  .emit             (1'b0),
+  .read_index       ('0),
+  .read_slot        ('0),
+  .read_slot_req    ('0),
   .fe_clk           (fe_clk),
   .fe_rst_n         (fe_rst_n),
   .fe_push          (fe.valid && fe_open),
@@ -282,7 +354,9 @@ bind sbk_ingest_rx sbk_ingest_checker #(
   .read_gray        (u_fifo.read_gray),
   .store_write      (write_busy),
   .store_read       (read_en),
-  .capture_done     (capture.done)
+  .capture_done     (capture.done),
+  .slot_state       (slot_state),
+  .slot_owner       (slot_owner)
 );
 
 `else
@@ -317,6 +391,18 @@ bind sbk_ingest_ax sbk_ingest_checker #(
   .bursts_in_flight (slot_alloc - slot_land),
   .land             (land),
   .land_final       (land_beat == 4'd15),
+  .slots_held       (slot_alloc - slot_free),
+  .slots_landed     (slot_land - slot_free),
+  .issue_fire       (ar_done),
+  .issue_index      (issue_index),
+  .issue_slot       (slot_alloc[3:0]),
+  .push_index       (req_write[1:0]),
+  .land_slot        (slot_land[3:0]),
+  .land_req         (land_req),
+  .emit             (emit_data),
+  .read_index       (read_index),
+  .read_slot        (slot_free[3:0]),
+  .read_slot_req    (slot_req[slot_free[3:0]]),
   .fe_clk           (1'b0),
   .fe_rst_n         (1'b0),
   .fe_push          (1'b0),
@@ -325,7 +411,9 @@ bind sbk_ingest_ax sbk_ingest_checker #(
   .read_gray        ('0),
   .store_write      ('0),
   .store_read       ('0),
-  .capture_done     (1'b0)
+  .capture_done     (1'b0),
+  .slot_state       ({2{SLOT_FREE}}),
+  .slot_owner       ('0)
 );
 
 `endif

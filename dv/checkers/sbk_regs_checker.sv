@@ -23,6 +23,10 @@ module sbk_regs_checker
     input logic                        submit_done,
     input logic                        capture_valid,
     input logic                        capture_done,
+    input logic                        capture_release,
+    input logic [               1:0]   capture_slots,
+    input logic [ CODE_SETS-1:0]       code_busy,
+    input logic [               1:0]   slot_busy,
     input logic                        code_valid,
     input logic                        code_ready,
     input logic [CODE_SET_W-1:0]       code_set,
@@ -41,6 +45,7 @@ module sbk_regs_checker
     input logic [CTX_W-1:0]                   start_ctx,
     input logic [  CTX-1:0]                   parked,
     input logic [CTX_W-1:0]                   ring_ctx,
+    input logic [JOB_W-1:0]                   ring_job,
     input logic                               ring_fire,
     input logic                               ring_failed,
     input logic                               sums_ready,
@@ -169,6 +174,21 @@ module sbk_regs_checker
     );
 
   // ===========================================================================
+  // Code sets and slots named by queued jobs
+  // ===========================================================================
+
+  assert_code_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) code_valid |-> !code_busy[code_set])
+  else $error("sbk_regs: code set %0d written while a queued job names it", code_set);
+
+  assert_release_owned :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    capture_valid && capture_release |-> (capture_slots & slot_busy) == '0
+  )
+  else $error("sbk_regs: slots %b released while a queued job names them", capture_slots);
+
+  // ===========================================================================
   // Ring entries
   // ===========================================================================
 
@@ -249,6 +269,38 @@ module sbk_regs_checker
       size_used[record_ctx]
   ))
   else $error("sbk_regs: context %0d record %0d arrived at a full ring", record_ctx, record_job);
+
+  // Each record enters its ring once, in job order, and a written record
+  // moves its head by exactly one entry
+  logic [CTX-1:0][JOB_W-1:0] ring_next_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_next_job <= '0;
+    else if (ring_fire) ring_next_job[ring_ctx] <= ring_job + JOB_W'(1);
+  end
+
+  assert_ring_order :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) ring_fire |-> ring_job == ring_next_job[ring_ctx]
+  )
+  else
+    $error(
+        "sbk_regs: context %0d ring holds job %0d, expected job %0d",
+        ring_ctx,
+        ring_job,
+        ring_next_job[ring_ctx]
+    );
+
+  for (genvar c = 0; c < CTX; c++) begin : g_head
+    assert_head_step :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ##1 ring_head[c] == $past(ring_head[c]) + RING_COUNT_W'($past(
+          ring_fire && !ring_failed && ring_ctx == CTX_W'(c)
+      ))
+    )
+    else $error("sbk_regs: context %0d head moved without a written record", c);
+  end
 
   // A base or size write during a ring write moves the entry address that
   // the burst is compared with, so that check waits for the next record.
@@ -418,6 +470,10 @@ bind sbk_regs sbk_regs_checker #(
     .submit_done(submit.done),
     .capture_valid(capture.valid),
     .capture_done(capture.done),
+    .capture_release(capture.release_slots),
+    .capture_slots(capture.slots),
+    .code_busy(submit.code_busy),
+    .slot_busy(submit.slot_busy),
     .code_valid(code.valid),
     .code_ready(code.ready),
     .code_set(code.set),
@@ -434,6 +490,7 @@ bind sbk_regs sbk_regs_checker #(
     .start_ctx(start_ctx),
     .parked(parked),
     .ring_ctx(ring_ctx),
+    .ring_job(write_record.job),
     .ring_fire(record_fire),
     .ring_failed(ring_failed),
     .sums_ready(u_counters.sum_phase == 3'd4),

@@ -41,7 +41,12 @@ module sbk_sched_checker
     input logic          [  CTX-1:0]             engine_offer,
     input logic                                  begin_busy,
     input logic          [CTX_W-1:0]             begin_ctx,
-    input logic          [  CTX-1:0]             beginning
+    input logic          [  CTX-1:0]             beginning,
+    input logic                                  check_finish,
+    input logic          [CODE_SETS-1:0]         check_sets,
+    input logic          [           1:0]         check_slots,
+    input logic          [CODE_SETS-1:0]         code_busy,
+    input logic          [           1:0]         slot_busy
 );
 
   logic start_fire;
@@ -155,6 +160,78 @@ module sbk_sched_checker
     submit_done && submit_status == SUBMIT_ACCEPTED |-> submit_job == accepted[submit_ctx]
   )
   else $error("sbk_sched: job number %0d, expected %0d", submit_job, accepted[submit_ctx]);
+
+  // ===========================================================================
+  // Named code sets and slots
+  // ===========================================================================
+
+  // A context holds at most QUEUE_DEPTH jobs with consecutive numbers, so the
+  // low job bits name the reference entry. Records are freed in job order.
+  localparam int KEY_W = $clog2(QUEUE_DEPTH);
+
+  logic [CTX-1:0][      JOB_W-1:0]                freed;
+  logic [CTX-1:0][QUEUE_DEPTH-1:0]                live;
+  logic [CTX-1:0][QUEUE_DEPTH-1:0][CODE_SETS-1:0] live_sets;
+  logic [CTX-1:0][QUEUE_DEPTH-1:0][          1:0] live_slots;
+  logic          [  CODE_SETS-1:0]                named_sets;
+  logic          [            1:0]                named_slots;
+  logic                                           accept_now;
+  logic          [  CODE_SETS-1:0]                busy_sets;
+  logic          [            1:0]                busy_slots;
+
+  assign accept_now = submit_done && submit_status == SUBMIT_ACCEPTED;
+
+  always_ff @(posedge clk) begin
+    if (check_finish) begin
+      named_sets  <= check_sets;
+      named_slots <= check_slots;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freed <= '0;
+      live  <= '0;
+    end else begin
+      if (accept_now) begin
+        live[submit_ctx][submit_job[KEY_W-1:0]]       <= 1'b1;
+        live_sets[submit_ctx][submit_job[KEY_W-1:0]]  <= named_sets;
+        live_slots[submit_ctx][submit_job[KEY_W-1:0]] <= named_slots;
+      end
+      if (done_valid) begin
+        freed[done_ctx] <= freed[done_ctx] + JOB_W'(1);
+        live[done_ctx][freed[done_ctx][KEY_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    busy_sets  = accept_now ? named_sets : '0;
+    busy_slots = accept_now ? named_slots : '0;
+    for (int c = 0; c < CTX; c++) begin
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (live[c][e]) begin
+          busy_sets  |= live_sets[c][e];
+          busy_slots |= live_slots[c][e];
+        end
+      end
+    end
+  end
+
+  // A set or slot named by a job is busy from its acceptance until its
+  // record is freed, and no longer
+  assert_named_busy :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) code_busy == busy_sets && slot_busy == busy_slots
+  )
+  else
+    $error(
+        "sbk_sched: code sets %h and slots %b busy, named %h and %b",
+        code_busy,
+        slot_busy,
+        busy_sets,
+        busy_slots
+    );
 
   // ===========================================================================
   // Job life, per context
@@ -341,5 +418,10 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .engine_offer (job_offer_pending),
     .begin_busy   (begin_state != BEGIN_IDLE),
     .begin_ctx    (begin_ctx),
-    .beginning    (beginning)
+    .beginning    (beginning),
+    .check_finish (check_finish),
+    .check_sets   (check_sets),
+    .check_slots  (check_slots),
+    .code_busy    (submit.code_busy),
+    .slot_busy    (submit.slot_busy)
 );

@@ -14,6 +14,7 @@ dv/checkers/sbk_peak_checker.sv
 dv/checkers/sbk_peak_list_checker.sv
 dv/checkers/sbk_async_fifo_checker.sv
 dv/checkers/sbk_sched_checker.sv
+dv/checkers/sbk_sched_job_checker.sv
 dv/checkers/sbk_regs_checker.sv
 dv/tb/sbk_tb_monitors.sv
 dv/tb/sbk_tb_binds.sv
