@@ -197,6 +197,45 @@ module sbk_sched_job_formal
   end
 
   // ===========================================================================
+  // Commits and stops
+  // ===========================================================================
+
+  // Bins the engine has taken as committed since the job began
+  logic           noise_done;
+  logic [BIN_W:0] committed;
+  logic           commit_seen;
+
+  assign commit_seen = u_job.commit_now || u_job.stop_commit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || begin_valid) begin
+      noise_done <= 1'b0;
+      committed  <= '0;
+    end else if (commit_seen) begin
+      if (outcome_tag.noise) noise_done <= 1'b1;
+      else committed <= committed + 1'b1;
+    end
+  end
+
+  // Cycles from an abort, a timeout or a noise-pass read error to the end
+  // request, leaving out those that wait for a kill grant or for the
+  // context's command to be taken
+  localparam int STOP_LIMIT = 8;
+
+  logic       stopping;
+  logic [3:0] stop_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || end_req) begin
+      stopping  <= 1'b0;
+      stop_wait <= '0;
+    end else begin
+      if (u_job.stop) stopping <= 1'b1;
+      if (stopping && !offer_pending && !kill_req && stop_wait != '1) stop_wait <= stop_wait + 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -211,6 +250,20 @@ module sbk_sched_job_formal
       if (end_req && end_status == STATUS_AXI_ERROR)
         assert (live_low == live_high || live_high <= {1'b0, end_fail_bin});
       if (end_req && end_status != STATUS_AXI_ERROR) assert (live_low == live_high);
+`endif
+`ifdef CHECK_COMMIT
+      // Bins commit after the noise pass, in index order and once each, and
+      // the record counts exactly the bins committed
+      if (commit_seen && !outcome_tag.noise)
+        assert (noise_done && {1'b0, outcome_tag.bin} == committed);
+      if (commit_seen && outcome_tag.noise) assert (!noise_done);
+      if (end_req && end_status == STATUS_OK)
+        assert (noise_done && committed == {1'b0, desc.bin_count});
+      if (end_req && end_status != STATUS_OK) assert (committed == {1'b0, end_fail_bin});
+`endif
+`ifdef CHECK_PROGRESS
+      // A stopped job asks to end within STOP_LIMIT cycles of its own
+      assert (stop_wait <= 4'(STOP_LIMIT));
 `endif
 `ifdef CHECK_ISSUE
       // A slot is offered only with no kill pending and within the job's bins

@@ -5,6 +5,8 @@
 [tasks]
 end
 issue
+commit
+progress
 
 [options]
 timeout 300
@@ -17,6 +19,8 @@ smtbmc bitwuzla
 [script]
 end:   read_slang -D SBK_LAYOUT_SIZE -D CHECK_END --top sbk_sched_job_formal sbk_pkg.sv sbk_sched_step.sv sbk_sched_job.sv sbk_sched_job_formal.sv
 issue: read_slang -D SBK_LAYOUT_SIZE -D CHECK_ISSUE --top sbk_sched_job_formal sbk_pkg.sv sbk_sched_step.sv sbk_sched_job.sv sbk_sched_job_formal.sv
+commit: read_slang -D SBK_LAYOUT_SIZE -D CHECK_COMMIT --top sbk_sched_job_formal sbk_pkg.sv sbk_sched_step.sv sbk_sched_job.sv sbk_sched_job_formal.sv
+progress: read_slang -D SBK_LAYOUT_SIZE -D CHECK_PROGRESS --top sbk_sched_job_formal sbk_pkg.sv sbk_sched_step.sv sbk_sched_job.sv sbk_sched_job_formal.sv
 prep -top sbk_sched_job_formal
 
 [files]

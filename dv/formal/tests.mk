@@ -69,3 +69,14 @@ $(call formal_test,ingest_ax,reach)
 
 $(call formal_test,sched_job,end)
 $(call formal_test,sched_job,issue)
+$(call formal_test,sched_job,commit)
+$(call formal_test,sched_job,progress)
+
+# =============================================================================
+# Scheduler descriptor queues, job engines cut
+# =============================================================================
+
+$(call formal_test,sched_queue,order)
+$(call formal_test,sched_queue,depth)
+$(call formal_test,sched_queue,owner)
+$(call formal_test,sched_queue,flush)
