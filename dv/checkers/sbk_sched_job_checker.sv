@@ -43,7 +43,12 @@ module sbk_sched_job_checker
     @(posedge clk) disable iff (!rst_n)
     commit && !commit_tag.noise |-> noise_done && {1'b0, commit_tag.bin} == committed
   )
-  else $error("sbk_sched_job: bin %0d committed, expected bin %0d", commit_tag.bin, committed);
+  else
+    $error(
+        "sbk_sched_job: bin %0d committed, expected bin %0d",
+        $sampled(commit_tag.bin),
+        $sampled(committed)
+    );
 
   assert_noise_once :
   assert property (@(posedge clk) disable iff (!rst_n) commit && commit_tag.noise |-> !noise_done)
@@ -59,9 +64,9 @@ module sbk_sched_job_checker
   else
     $error(
         "sbk_sched_job: record with status %0d and fail bin %0d after %0d commits",
-        end_status,
-        end_fail_bin,
-        committed
+        $sampled(end_status),
+        $sampled(end_fail_bin),
+        $sampled(committed)
     );
 
   // ===========================================================================
@@ -86,7 +91,8 @@ module sbk_sched_job_checker
 
   assert_stop_bound :
   assert property (@(posedge clk) disable iff (!rst_n) stop_wait <= 4'(STOP_LIMIT))
-  else $error("sbk_sched_job: stopped job has not asked to end after %0d cycles", stop_wait);
+  else
+    $error("sbk_sched_job: stopped job has not asked to end after %0d cycles", $sampled(stop_wait));
 
 endmodule
 
