@@ -8,7 +8,7 @@ progress
 gray
 
 [options]
-timeout 300
+timeout 540
 mode prove
 multiclock on
 

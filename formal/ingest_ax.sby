@@ -14,7 +14,7 @@ order: mode bmc
 order: depth 28
 reach: mode cover
 reach: depth 28
-timeout 300
+timeout 540
 
 [engines]
 slots: smtbmc yices

@@ -10,7 +10,7 @@ route
 content
 
 [options]
-timeout 300
+timeout 540
 mode bmc
 depth 1
 

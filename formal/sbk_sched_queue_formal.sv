@@ -221,19 +221,35 @@ module sbk_sched_queue_formal
     end
   end
 
-  logic [CODE_SETS-1:0] busy_sets;
-  logic [1:0]           busy_slots;
+  // Named sets and slots per context, from the reference and from the
+  // queue entries
+  logic [CTX-1:0][CODE_SETS-1:0] context_sets;
+  logic [CTX-1:0][1:0]           context_slots;
+  logic [CTX-1:0][CODE_SETS-1:0] queue_sets;
+  logic [CTX-1:0][1:0]           queue_slots;
+  logic [CODE_SETS-1:0]          busy_sets;
+  logic [1:0]                    busy_slots;
 
   always_comb begin
-    busy_sets  = accept_now ? named_sets : '0;
-    busy_slots = accept_now ? named_slots : '0;
+    busy_sets  = '0;
+    busy_slots = '0;
     for (int c = 0; c < CTX; c++) begin
+      context_sets[c]  = (accept_now && submit_ctx == CTX_W'(c)) ? named_sets : '0;
+      context_slots[c] = (accept_now && submit_ctx == CTX_W'(c)) ? named_slots : '0;
+      queue_sets[c]    = '0;
+      queue_slots[c]   = '0;
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         if (live[c][e]) begin
-          busy_sets  |= live_sets[c][e];
-          busy_slots |= live_slots[c][e];
+          context_sets[c]  |= live_sets[c][e];
+          context_slots[c] |= live_slots[c][e];
+        end
+        if (u_sched.entry_used[c][e]) begin
+          queue_sets[c]  |= u_sched.entry_sets[c][e];
+          queue_slots[c] |= u_sched.entry_slots[c][e];
         end
       end
+      busy_sets  |= context_sets[c];
+      busy_slots |= context_slots[c];
     end
   end
 
@@ -364,6 +380,10 @@ module sbk_sched_queue_formal
 `ifdef CHECK_OWNER
       // A set or slot named by a job is reported busy until its record is
       // freed, and no longer than that
+      for (int c = 0; c < CTX; c++) begin
+        assert (queue_sets[c] == context_sets[c]);
+        assert (queue_slots[c] == context_slots[c]);
+      end
       assert (submit.code_busy == busy_sets);
       assert (submit.slot_busy == busy_slots);
 `endif

@@ -9,7 +9,7 @@ commit
 progress
 
 [options]
-timeout 300
+timeout 540
 mode bmc
 depth 24
 

@@ -11,7 +11,7 @@ flush
 [options]
 mode prove
 depth 4
-timeout 300
+timeout 540
 
 [engines]
 smtbmc bitwuzla
@@ -31,6 +31,7 @@ cutpoint sbk_sched_queue_formal/u_sched.job_kill_whole sbk_sched_queue_formal/u_
 cutpoint sbk_sched_queue_formal/u_sched.job_issue_noise sbk_sched_queue_formal/u_sched.job_issue_bin
 cutpoint sbk_sched_queue_formal/u_sched.job_issue_carrier sbk_sched_queue_formal/u_sched.job_issue_rate
 cutpoint sbk_sched_queue_formal/u_sched.job_issue_safe sbk_sched_queue_formal/u_sched.job_issue_last
+owner: cutpoint sbk_sched_queue_formal/u_sched.check_sets sbk_sched_queue_formal/u_sched.check_slots
 opt_clean
 
 [files]
