@@ -18,8 +18,8 @@ build under Verilator, which measures line and branch coverage.
 1. Checks Run in CI
 ===================
 
-CI runs ``make lint elab test mutants`` on every landing. The four targets
-are described in the following table.
+CI runs ``make lint elab test formal mutants`` on every landing. The five
+targets are described in the following table.
 
 .. table:: CI targets
 
@@ -31,8 +31,9 @@ are described in the following table.
    elab     Synthesis elaboration of both builds at both sizes, refusing any
             latch outside ``sbk_clock_gate``, combinational loop, undriven
             net or net with several drivers
-   test     Every test of every testbench folder, in parallel, the formal
-            proofs included
+   test     Every simulation and script test of every testbench folder, in
+            parallel
+   formal   Every formal proof, in parallel (section 7)
    mutants  Every row of the mutant table against its check (section 6)
    ======== ==================================================================
 
@@ -131,6 +132,9 @@ own scratch files, is placed under ``build/NAME``.
    build-NAME     Compiles one test without running it
    vsim-NAME      Builds and runs the same test under Verilator with line,
                   branch and cover-point coverage into build/NAME
+   formal         Runs every proof, up to ``nproc`` at once, prints each
+                  proof's result and run time as it ends, and the same
+                  summary as ``test``
    ============== ==========================================================
 
 ``make test`` exits with a non-zero status when any test fails that is not
@@ -518,52 +522,176 @@ it.
 ================
 
 SymbiYosys proves the properties that simulation misses most easily, on
-small configurations. Each task is one test named ``formal_SBY_TASK`` in
-``dv/formal/tests.mk``, so the proofs run with ``make test``. A time-out or
-an undecided result fails the test. The proofs are listed in the following
-table.
+small configurations. Each task of a ``formal/*.sby`` file is one proof
+named ``formal_SBY_TASK`` in ``dv/formal/tests.mk``, and ``make formal``
+runs them all in parallel. A counterexample, a time-out, an undecided
+result or a tool error fails the proof. A proof that is known to fail is
+added to ``FORMAL_KNOWN_FAILING`` and still runs.
 
-.. table:: Formal proofs
+7.1 Harnesses
+-------------
 
-   ============================== ============================================ ======================
-   Test                           Property                                     Kind
-   ============================== ============================================ ======================
-   formal_async_fifo_order        Sample FIFO at depth 4 with both clocks      Full proof
-                                  free: level at most the depth, no push when
-                                  full, no pop when empty, samples leave in
-                                  push order
-   formal_async_fifo_progress     A stored sample is visible within 3 core     Full proof
-                                  edges, and freed room within 3 front-end
-                                  edges
-   formal_async_fifo_gray         Each Gray pointer changes at most one bit    Full proof
-                                  per edge of its clock
-   formal_peak_insert_*           The insertion keeps the peak list sorted,    Complete,
-                                  free of neighbours and at most 8 long, and   combinational
-                                  routes every entry once
-   formal_ingest_ax_slots         At most 16 landing slots are held, bursts in Full proof,
-                                  flight match the AXI slave, and a slot is    k-induction depth 8
-                                  freed only after it has landed
-   formal_ingest_ax_order         Every landing and delivered beat belongs to  Bounded, 28 cycles
-                                  the request that issued its burst
-   formal_sched_job_end           A job engine ends its job with no kill       Bounded, 24 cycles
-                                  pending, no command on offer and no work
-                                  alive at or above its failing bin
-   formal_sched_job_issue         A slot is offered only with no kill pending  Bounded, 24 cycles
-                                  and within the job's bins, and the last-bin
-                                  flag names the last bin
-   ============================== ============================================ ======================
+Each proof reads the RTL of one unit through ``read_slang`` with a small
+harness ``formal/sbk_*_formal.sv``. The harness drives the unit's ports
+from free inputs, constrains them to the unit's contract with immediate
+assumptions, keeps reference counts or a reference queue, and states the
+properties as immediate assertions. Harnesses reach into the unit only
+where a property or an invariant names internal state.
 
 The FIFO proof assumes one reset of both domains at power-on. The AXI
 proofs start after the read drain and use an in-order slave with request
 counts from 1 to 4,095. The job engine proofs take the engine alone, with
 an environment that takes offered commands at any later cycle, reports
-live work in order once and drops killed work at the grant. The scheduler
-queue has no proof, and its bound checker covers the same properties in
-simulation, together with the engine's end condition. The FIFO and peak-list
-properties are also concurrent assertions in ``sbk_async_fifo_checker`` and
-``sbk_peak_list_checker``. The AXI reader's burst count and beat count are
-asserted in ``sbk_ingest_checker``, and its slot and order invariants are
-not yet written as simulation assertions.
+live work in order once and drops killed work at the grant.
+
+The queue proofs take the whole scheduler at the layout size with four
+contexts of four entries. The job engines' outputs are cut points, held to
+the engine contract: an engine is idle until begun and again after its end
+grant, keeps the job number it was begun with, asks to end only after its
+start and holds the request until the grant. The descriptor RAM is replaced
+by a stand-in without contents. The harness numbers each context's jobs in
+acceptance order and keeps the code sets and slots that each accepted job
+names. In the owner proof the sets and slots named by the descriptor check
+are cut points as well, so a job may name any of them. Auxiliary invariants
+tie the queue pointers, the entry flags and job numbers, the record in
+flight and the begin sequence to these counts, and the busy sets are
+compared per context before they are merged. With them k-induction closes
+at depth 4.
+
+7.2 Proofs
+----------
+
+Every proof, its engine and its result are listed in the following table.
+A proof is unbounded when it holds from every reachable state. A bounded
+proof holds for the stated number of cycles from reset. The run times are
+the wall-clock times that ``make formal`` reported for each proof on the
+8-core machine while other jobs kept it loaded far beyond its cores, so on
+an idle machine they are shorter. The whole target took 9.5 minutes there.
+Every proof is given 540 s.
+
+.. table:: Formal proofs
+
+   =========================== ============================================ ============ =================== ======
+   Test                        Property                                     Engine       Result              Time
+   =========================== ============================================ ============ =================== ======
+   formal_async_fifo_order     Sample FIFO at depth 4 with both clocks      abc pdr      Unbounded           503 s
+                               free: level at most the depth, no push when
+                               full, no pop when empty, samples leave in
+                               push order
+   formal_async_fifo_progress  A stored sample is visible within 3 core     abc pdr      Unbounded           101 s
+                               edges, and freed room within 3 front-end
+                               edges
+   formal_async_fifo_gray      Each Gray pointer changes at most one bit    abc pdr      Unbounded           21 s
+                               per edge of its clock
+   formal_peak_insert_sorted   The insertion keeps the peak list sorted     bitwuzla     Complete, one       103 s
+                                                                                         combinational step
+   formal_peak_insert_apart    No entry of the new list neighbours the      bitwuzla     Complete            18 s
+                               inserted candidate
+   formal_peak_insert_route    Every entry is routed from one source, once  bitwuzla     Complete            59 s
+   formal_peak_insert_content  Only weaker neighbours are removed, and the  bitwuzla     Complete            32 s
+                               list keeps the strongest results
+   formal_ingest_ax_slots      At most 16 landing slots are held, bursts in yices,       Unbounded           21 s
+                               flight match the AXI slave, and a slot is    k-induction
+                               freed only after it has landed               depth 8
+   formal_ingest_ax_order      Every landing and delivered beat belongs to  abc bmc3     Bounded, 28 cycles  459 s
+                               the request that issued its burst
+   formal_ingest_ax_reach      Cover: a second request delivers, a killed   yices        All 4 reached       34 s
+                               request is popped, 8 slots held, an error                 within 28 cycles
+                               beat lands
+   formal_sched_job_end        A job engine ends its job with no kill       bitwuzla     Bounded, 24 cycles  260 s
+                               pending, no command on offer and no work
+                               alive at or above its failing bin
+   formal_sched_job_issue      A slot is offered only with no kill pending  bitwuzla     Bounded, 24 cycles  160 s
+                               and within the job's bins, and the last-bin
+                               flag names the last bin
+   formal_sched_job_commit     Bins commit after the noise pass, in index   bitwuzla     Bounded, 24 cycles  171 s
+                               order and once each, and the record's fail
+                               bin is the number of bins committed
+   formal_sched_job_progress   An abort, a timeout or a noise-pass read     bitwuzla     Bounded, 24 cycles  91 s
+                               error raises the end request within 8 of the
+                               engine's own cycles
+   formal_sched_queue_order    Each context's records name its accepted     bitwuzla,    Unbounded           360 s
+                               jobs in acceptance order, once each, one     k-induction
+                               record in flight per context, and a job      depth 4
+                               begins only on an idle engine
+   formal_sched_queue_depth    A context holds at most 4 entries, and the   bitwuzla,    Unbounded           363 s
+                               reported count is accepted minus freed       k-induction
+                                                                            depth 4
+   formal_sched_queue_owner    The busy code sets and slots are exactly     bitwuzla,    Unbounded           407 s
+                               those named by accepted jobs whose records   k-induction
+                               are not yet freed                            depth 4
+   formal_sched_queue_flush    A flushed record names a job of its own      bitwuzla,    Unbounded           304 s
+                               context accepted before that context's last  k-induction
+                               abort                                        depth 4
+   =========================== ============================================ ============ =================== ======
+
+The progress bound counts the cycles in which the stopped engine itself
+holds its end back. Cycles that wait for a kill grant, which the
+scheduler gives one context at a time, and cycles in which the context's
+command waits for the sequencer are not counted, because both depend on
+other units. The other contexts are untouched by an abort in the sense of
+``formal_sched_queue_flush``: an abort flushes only its own context's
+waiting entries.
+
+7.3 Bounded proofs
+------------------
+
+The job engine proofs stay bounded. The harness models the engine's live
+work as a range of bins that takes extend, reports shorten and kills cut,
+and induction needs invariants that tie this range to the engine's issue
+and commit pointers, its retry and deferred-error state and its staged
+kills, which are not yet written. Property-directed reachability did not
+converge on the end and issue tasks in 15 minutes. The depth of 24 cycles
+keeps each run well within its time limit. How much of a job fits in 24
+cycles is not measured by a cover trace, so longer jobs are left to
+simulation and to ``sbk_sched_job_checker``.
+
+The task ``apart_list`` of ``formal/peak_insert.sby`` checks every pair of
+the new peak list directly. It is not run by ``make formal``, because it did
+not finish in 300 s. The tasks ``apart`` and ``route`` together with the
+well-formed input list cover the same property.
+
+The beat order proof stays bounded at 28 cycles. Its delivered-beat check
+depends on the reader's sample accounting (remaining samples against the
+bursts still to land), which the harness does not model, and
+property-directed reachability did not converge in 15 minutes. The cover
+task ``formal_ingest_ax_reach`` shows that 28 cycles reach a delivered beat
+of a second request, 8 held slots, a killed request and an error beat.
+
+7.4 Assertions in simulation
+----------------------------
+
+Every proved property is also a concurrent assertion in the bound checker
+of its unit, so the top-level tests check it on full-size jobs. The
+checkers and the properties that they carry are listed below.
+
+.. table:: Proved properties in the bound checkers
+
+   ============================== =================================================
+   Checker                        Assertions
+   ============================== =================================================
+   ``sbk_async_fifo_checker``     FIFO level, order and Gray steps
+   ``sbk_peak_list_checker``      Sorted, apart and bounded peak list
+   ``sbk_ingest_checker``         Slots held and landed (``assert_slots_held``),
+                                  beat order on landing and delivery
+                                  (``assert_land_order``, ``assert_read_order``),
+                                  one owner per held snapshot slot
+                                  (``assert_slot_owner``)
+   ``sbk_sched_job_checker``      Commit order, one noise commit, record counts
+                                  and the stop bound of 8 engine cycles
+   ``sbk_sched_checker``          Queue depth and count, record order, named code
+                                  sets and slots busy exactly while queued
+                                  (``assert_named_busy``), flushes of a
+                                  context's own jobs only (``assert_flush_own``)
+   ``sbk_regs_checker``           No code write or slot release on a set or slot
+                                  that a queued job names, each record entering
+                                  its ring once and in job order
+                                  (``assert_ring_order``), and the head moving
+                                  by one per written record (``assert_head_step``)
+   ============================== =================================================
+
+The register unit's rings and the receiver's snapshot slots have no formal
+proof. Their rules are checked by these assertions in simulation only.
 
 8. Coverage
 ===========
