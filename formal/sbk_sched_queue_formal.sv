@@ -290,7 +290,8 @@ module sbk_sched_queue_formal
 
   always_comb begin
     if (rst_n) begin
-      // Invariants that close the induction
+      // Invariants that close the induction. States are compared as numbers,
+      // because the front end cannot name another unit's enum members here.
       assert ($countones(u_sched.u_check.step) <= 1);
       assert ((u_sched.u_check.step != '0) == (u_sched.check_state == 2'd1));
       if (submit.done) assert (u_sched.check_state == 2'd2 && submit_ctx == u_sched.check_ctx);

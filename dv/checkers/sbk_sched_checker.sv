@@ -46,7 +46,9 @@ module sbk_sched_checker
     input logic          [CODE_SETS-1:0]         check_sets,
     input logic          [           1:0]         check_slots,
     input logic          [CODE_SETS-1:0]         code_busy,
-    input logic          [           1:0]         slot_busy
+    input logic          [           1:0]         slot_busy,
+    input logic                                  abort_fire,
+    input logic          [CTX_W-1:0]             abort_ctx
 );
 
   logic start_fire;
@@ -160,6 +162,31 @@ module sbk_sched_checker
     submit_done && submit_status == SUBMIT_ACCEPTED |-> submit_job == accepted[submit_ctx]
   )
   else $error("sbk_sched: job number %0d, expected %0d", submit_job, accepted[submit_ctx]);
+
+  // An abort flushes only entries of its own context that were accepted
+  // before it fired
+  logic [CTX-1:0][JOB_W-1:0] abort_mark;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_mark <= '0;
+    end else if (abort_fire) begin
+      abort_mark[abort_ctx] <= accepted[abort_ctx] +
+                               JOB_W'(submit_done && submit_status == SUBMIT_ACCEPTED &&
+                                      submit_ctx == abort_ctx);
+    end
+  end
+
+  assert_flush_own :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    end_fire && end_status == STATUS_FLUSHED |->
+        JOB_W'(abort_mark[end_tag.ctx] - end_tag.job - JOB_W'(1)) < JOB_W'(QUEUE_DEPTH)
+  )
+  else
+    $error(
+        "sbk_sched: context %0d flushed job %0d, accepted after its abort", end_tag.ctx, end_tag.job
+    );
 
   // ===========================================================================
   // Named code sets and slots
@@ -423,5 +450,7 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .check_sets   (check_sets),
     .check_slots  (check_slots),
     .code_busy    (submit.code_busy),
-    .slot_busy    (submit.slot_busy)
+    .slot_busy    (submit.slot_busy),
+    .abort_fire   (abort_fire),
+    .abort_ctx    (contexts.abort_ctx)
 );
