@@ -651,10 +651,12 @@ the new peak list directly. It is not run by ``make formal``, because it did
 not finish in 300 s. The tasks ``apart`` and ``route`` together with the
 well-formed input list cover the same property.
 
-The beat order proof stays bounded at 28 cycles. Its delivered-beat check
-depends on the reader's sample accounting (remaining samples against the
-bursts still to land), which the harness does not model, and
-property-directed reachability did not converge in 15 minutes. The cover
+The beat order proof stays bounded at 28 cycles. Induction needs the
+reader's sample accounting (remaining samples against the bursts still to
+land), which the harness does not model. Even the landing half needs it,
+because a request is popped once its data is done, which is safe only
+while no later slot of that request is held. Property-directed
+reachability did not converge in 15 minutes. The cover
 task ``formal_ingest_ax_reach`` shows that 28 cycles reach a delivered beat
 of a second request, 8 held slots, a killed request and an error beat.
 
