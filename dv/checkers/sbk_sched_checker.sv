@@ -48,7 +48,14 @@ module sbk_sched_checker
     input logic          [     CTX_W-1:0]             begin_ctx,
     input logic          [       CTX-1:0]             beginning,
     input logic          [     CTX_W-1:0]             turn,
-    input logic          [       CTX-1:0]             early
+    input logic          [       CTX-1:0]             early,
+    input logic                                       check_finish,
+    input logic          [ CODE_SETS-1:0]             check_sets,
+    input logic          [           1:0]             check_slots,
+    input logic          [ CODE_SETS-1:0]             code_busy,
+    input logic          [           1:0]             slot_busy,
+    input logic                                       abort_fire,
+    input logic          [     CTX_W-1:0]             abort_ctx
 );
 
   logic start_fire;
@@ -162,6 +169,103 @@ module sbk_sched_checker
     submit_done && submit_status == SUBMIT_ACCEPTED |-> submit_job == accepted[submit_ctx]
   )
   else $error("sbk_sched: job number %0d, expected %0d", submit_job, accepted[submit_ctx]);
+
+  // An abort flushes only entries of its own context that were accepted
+  // before it fired
+  logic [CTX-1:0][JOB_W-1:0] abort_mark;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_mark <= '0;
+    end else if (abort_fire) begin
+      abort_mark[abort_ctx] <= accepted[abort_ctx] +
+                               JOB_W'(submit_done && submit_status == SUBMIT_ACCEPTED &&
+                                      submit_ctx == abort_ctx);
+    end
+  end
+
+  assert_flush_own :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    end_fire && end_status == STATUS_FLUSHED |->
+        JOB_W'(abort_mark[end_tag.ctx] - end_tag.job - JOB_W'(1)) < JOB_W'(QUEUE_DEPTH)
+  )
+  else
+    $error(
+        "sbk_sched: context %0d flushed job %0d, accepted after its abort", end_tag.ctx, end_tag.job
+    );
+
+  // ===========================================================================
+  // Named code sets and slots
+  // ===========================================================================
+
+  // A context holds at most QUEUE_DEPTH jobs with consecutive numbers, so the
+  // low job bits name the reference entry. Records are freed in job order.
+  localparam int KEY_W = $clog2(QUEUE_DEPTH);
+
+  logic [CTX-1:0][      JOB_W-1:0]                freed;
+  logic [CTX-1:0][QUEUE_DEPTH-1:0]                live;
+  logic [CTX-1:0][QUEUE_DEPTH-1:0][CODE_SETS-1:0] live_sets;
+  logic [CTX-1:0][QUEUE_DEPTH-1:0][          1:0] live_slots;
+  logic          [  CODE_SETS-1:0]                named_sets;
+  logic          [            1:0]                named_slots;
+  logic                                           accept_now;
+  logic          [  CODE_SETS-1:0]                busy_sets;
+  logic          [            1:0]                busy_slots;
+
+  assign accept_now = submit_done && submit_status == SUBMIT_ACCEPTED;
+
+  always_ff @(posedge clk) begin
+    if (check_finish) begin
+      named_sets  <= check_sets;
+      named_slots <= check_slots;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freed <= '0;
+      live  <= '0;
+    end else begin
+      if (accept_now) begin
+        live[submit_ctx][submit_job[KEY_W-1:0]]       <= 1'b1;
+        live_sets[submit_ctx][submit_job[KEY_W-1:0]]  <= named_sets;
+        live_slots[submit_ctx][submit_job[KEY_W-1:0]] <= named_slots;
+      end
+      if (done_valid) begin
+        freed[done_ctx] <= freed[done_ctx] + JOB_W'(1);
+        live[done_ctx][freed[done_ctx][KEY_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    busy_sets  = accept_now ? named_sets : '0;
+    busy_slots = accept_now ? named_slots : '0;
+    for (int c = 0; c < CTX; c++) begin
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (live[c][e]) begin
+          busy_sets  |= live_sets[c][e];
+          busy_slots |= live_slots[c][e];
+        end
+      end
+    end
+  end
+
+  // A set or slot named by a job is busy from its acceptance until its
+  // record is freed, and no longer
+  assert_named_busy :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) code_busy == busy_sets && slot_busy == busy_slots
+  )
+  else
+    $error(
+        "sbk_sched: code sets %h and slots %b busy, named %h and %b",
+        code_busy,
+        slot_busy,
+        busy_sets,
+        busy_slots
+    );
 
   // ===========================================================================
   // Job life, per context
@@ -451,5 +555,12 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .begin_ctx    (begin_ctx),
     .beginning    (beginning),
     .turn         (turn),
-    .early        (early)
+    .early        (early),
+    .check_finish (check_finish),
+    .check_sets   (check_sets),
+    .check_slots  (check_slots),
+    .code_busy    (submit.code_busy),
+    .slot_busy    (submit.slot_busy),
+    .abort_fire   (abort_fire),
+    .abort_ctx    (contexts.abort_ctx)
 );
