@@ -18,6 +18,9 @@
 #   DEFINES   macro names, such as SBK_LAYOUT_SIZE (optional)
 #   PLUSARGS  run-time plusargs, such as +bins=3 (optional)
 #
+# sim_test also records its arguments, so that the coverage build runs the
+# same test under Verilator without a line of its own.
+#
 # A test passes when the simulator exits with 0 and the log holds a line that
 # starts with SIM_PASS_MARK. The testbench prints it once every check has run.
 # A check that is a script is added with script_test instead. A test named in
@@ -67,11 +70,20 @@ VERILATOR_VERSION := $(VERILATOR) --version
 VLT_SIM_FLAGS    := --binary --timing --assert --timescale 1ns/1ps \
                     --coverage-line --coverage-user \
                     -Wno-fatal -Wno-lint -Wno-style \
-                    --x-assign unique --x-initial unique \
-                    -j $(NPROC) --build-jobs $(NPROC)
+                    --x-assign unique --x-initial unique
 
-# $(call vlt_build_cmd,FILES.f,TOP,EXTRA,DEFINES,DIR)
-vlt_build_cmd = $(VERILATOR) $(VLT_SIM_FLAGS) \
+# Single test, every core
+VLT_TEST_FLAGS   := -j $(NPROC) --build-jobs $(NPROC)
+
+# Coverage model of many runs, built beside others. The output is split
+# into many small files that compile in parallel, at low optimisation.
+# $(call vlt_cov_flags,JOBS)
+vlt_cov_flags    = -j $(1) --build-jobs $(1) \
+                    --output-split 4000 --output-split-cfuncs 2000 --output-groups 0 \
+                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# $(call vlt_build_cmd,FILES.f,TOP,EXTRA,DEFINES,DIR,OPTIONS)
+vlt_build_cmd = $(VERILATOR) $(VLT_SIM_FLAGS) $(6) \
   $(addprefix +define+,$(4)) \
   -Mdir $(5)/verilator \
   -o sim \
@@ -180,6 +192,8 @@ TOOL_VERSIONS    := "$(SIM_VERSION)" "$(SYN_VERSION)" "$(EQ_VERSION)" "$(PNR_VER
 # =============================================================================
 
 TESTS            :=
+SIM_TESTS        :=
+SCRIPT_TESTS     :=
 KNOWN_FAILING    :=
 
 # The simulator leaves compiler scratch files in its working folder, so each
@@ -194,6 +208,13 @@ define sim_test
 $(if $(strip $(5)),,$(error test $(1): no DUT module for the random initial state))
 $(if $(filter $(1),$(TESTS)),$(error test $(1) is defined twice))
 TESTS += $(1)
+SIM_TESTS += $(1)
+$(1).sim_files    := $(2)
+$(1).sim_top      := $(3)
+$(1).sim_seed     := $(4)
+$(1).sim_extra    := $(6)
+$(1).sim_defines  := $(7)
+$(1).sim_plusargs := $(8)
 
 .PHONY: test-$(1) build-$(1) vsim-$(1)
 
@@ -228,7 +249,7 @@ build-$(1):
 
 vsim-$(1):
 	@$(call work_dir,$(BUILD_DIR)/$(1))
-	cd $(BUILD_DIR)/$(1) && $(call vlt_build_cmd,$(2),$(3),$(6),$(7),.)
+	cd $(BUILD_DIR)/$(1) && $(call vlt_build_cmd,$(2),$(3),$(6),$(7),.,$(VLT_TEST_FLAGS))
 	cd $(BUILD_DIR)/$(1) && $(call vlt_run_cmd,$(4),$(8)) | tee vsim.log
 	@grep -q '^$(SIM_PASS_MARK)' $(BUILD_DIR)/$(1)/vsim.log
 endef
@@ -239,6 +260,7 @@ endef
 define script_test
 $(if $(filter $(1),$(TESTS)),$(error test $(1) is defined twice))
 TESTS += $(1)
+SCRIPT_TESTS += $(1)
 
 .PHONY: test-$(1)
 
