@@ -81,6 +81,11 @@ static const struct entry *find(const struct entry *table, size_t count, const c
  * DPI functions
  * ========================================================================== */
 
+/* Verilator compiles this file as C++, so the functions need C linkage */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 int sbk_header_global(const char *name) {
   const struct entry *found = FIND_GLOBAL(name);
   return found != NULL ? (int)found->offset : -1;
@@ -129,3 +134,7 @@ unsigned sbk_header_entry_address(unsigned base_hi, unsigned base_lo, int entry,
   uint64_t address = sbk_ring_entry_address(base, (uint32_t)entry);
   return high ? (unsigned)(address >> 32) : (unsigned)address;
 }
+
+#ifdef __cplusplus
+}
+#endif
