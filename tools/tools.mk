@@ -76,10 +76,12 @@ VLT_SIM_FLAGS    := --binary --timing --assert --timescale 1ns/1ps \
 VLT_TEST_FLAGS   := -j $(NPROC) --build-jobs $(NPROC)
 
 # Coverage model of many runs, built beside others. The output is split
-# into many small files that compile in parallel, at low optimisation.
-# $(call vlt_cov_flags,JOBS)
+# and gathered into twice as many files as jobs, compiled at low
+# optimisation. Every file also loads the model's precompiled header, so
+# hundreds of small files cost more than a few large ones.
+# $(call vlt_cov_flags,JOBS,GROUPS)
 vlt_cov_flags    = -j $(1) --build-jobs $(1) \
-                    --output-split 4000 --output-split-cfuncs 2000 --output-groups 0 \
+                    --output-split 4000 --output-split-cfuncs 2000 --output-groups $(2) \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # $(call vlt_build_cmd,FILES.f,TOP,EXTRA,DEFINES,DIR,OPTIONS)
