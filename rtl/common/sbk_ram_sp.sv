@@ -27,6 +27,9 @@ module sbk_ram_sp #(
   localparam int MACRO_256X32  = 3;
   localparam int MACRO_128X64  = 4;
 
+  // The macro choice runs only in localparam initialisers, so its lines never
+  // execute in simulation and are left out of the coverage figures.
+  // verilator coverage_off
   function automatic int macro_depth(input int kind);
     case (kind)
       MACRO_2048X39: return 2048;
@@ -77,6 +80,7 @@ module sbk_ram_sp #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   localparam int MACRO         = best_macro();
   localparam int MACRO_DEPTH   = macro_depth(MACRO);

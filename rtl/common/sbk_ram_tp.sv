@@ -26,6 +26,9 @@ module sbk_ram_tp #(
   localparam int MACRO_64X64   = 1;
   localparam int MACRO_32X46   = 2;
 
+  // The macro choice runs only in localparam initialisers, so its lines never
+  // execute in simulation and are left out of the coverage figures.
+  // verilator coverage_off
   function automatic int macro_depth(input int kind);
     case (kind)
       MACRO_128X64: return 128;
@@ -70,6 +73,7 @@ module sbk_ram_tp #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   localparam int MACRO         = best_macro();
   localparam int MACRO_DEPTH   = macro_depth(MACRO);
