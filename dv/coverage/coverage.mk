@@ -15,6 +15,7 @@ LCOV             := lcov --rc branch_coverage=1 --quiet
 # Models built at once, and compile jobs of each
 COV_PARALLEL     ?= 2
 COV_BUILD_JOBS   ?= $(shell echo $$(( ($(NPROC) + $(COV_PARALLEL) - 1) / $(COV_PARALLEL) )))
+COV_GROUPS       ?= $(shell echo $$(( 2 * $(COV_BUILD_JOBS) )))
 
 COV_SOURCES      := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \
                       -o -name '*.f' -o -name '*.cpp' -o -name '*.h' -o -name '*.c' \) 2> /dev/null)
@@ -40,9 +41,6 @@ cov_build_of       = $(basename $(notdir $($(1).sim_files)))-$(call cov_size,$(1
 $(foreach r,$(COV_RUNS),$(eval $(r).cov_build := $(call cov_build_of,$(r))))
 COV_BUILDS         := $(sort $(foreach r,$(COV_RUNS),$($(r).cov_build)))
 
-# Top level first, because its models take longest
-COV_BUILD_ORDER    := $(filter tb_%,$(COV_BUILDS)) $(filter-out tb_%,$(COV_BUILDS))
-
 # $(call cov_build_vars,BUILD)
 define cov_build_vars
 $(1).cov_runs    := $(foreach r,$(COV_RUNS),$(if $(filter $(1),$($(r).cov_build)),$(r)))
@@ -53,6 +51,10 @@ $(1).cov_extra   := $$(sort $$(foreach r,$$($(1).cov_runs),$$($$(r).sim_extra)))
 endef
 
 $(foreach b,$(COV_BUILDS),$(eval $(call cov_build_vars,$(b))))
+
+# Top level first, because its models take longest
+COV_TOP_BUILDS     := $(foreach b,$(COV_BUILDS),$(if $(COV_BINDS.$($(b).cov_top)),$(b)))
+COV_BUILD_ORDER    := $(COV_TOP_BUILDS) $(filter-out $(COV_TOP_BUILDS),$(COV_BUILDS))
 
 # Script checks and formal proofs record no coverage
 COV_UNLISTED      = $(filter-out $(COV_RUNS) $(SCRIPT_TESTS) %_numpy,$(TESTS))
@@ -112,7 +114,7 @@ $(COV_DIR)/$(1)/verilator/sim: $(COV_SOURCES)
 	@echo "coverage build $(1): $(words $($(1).cov_runs)) runs"
 	@start=$$$$(date +%s); \
 	cd $(COV_DIR)/$(1) && \
-	  $(call vlt_build_cmd,$($(1).cov_files),$($(1).cov_top),$($(1).cov_extra),$($(1).cov_defines),.,$(call vlt_cov_flags,$(COV_BUILD_JOBS))) \
+	  $(call vlt_build_cmd,$($(1).cov_files),$($(1).cov_top),$($(1).cov_extra),$($(1).cov_defines),.,$(call vlt_cov_flags,$(COV_BUILD_JOBS),$(COV_GROUPS))) \
 	  > build.log 2>&1 || { tail -n 30 build.log; exit 1; }; \
 	echo "coverage build $(1): $$$$(( $$$$(date +%s) - start )) s"
 	@touch -r $(COV_DIR)/$(1)/build.start $$@

@@ -190,15 +190,15 @@ module sbk_cover
     result_fire && result.kind == RESULT_PHASE && open_mode[result.tag.ctx] == MODE_DATA
     && result.combination[17]);
 
-  // The block starts at least one input sample away from its place at zero
-  // code Doppler.
+  // By the end of the block the code has moved about one input sample from
+  // its place at zero code Doppler. The 0.9 matches the slip test's bound.
   longint rate_offset;
   assign rate_offset = longint'(block_cmd.rate) - RATE_NOMINAL;
 
   cover_code_slip : cover property (@(posedge clk) disable iff (!rst_n)
-    block_fire && block_cmd.block != '0
-    && ((rate_offset < 0) ? -rate_offset : rate_offset) * NP * longint'(block_cmd.block)
-       >= longint'(sbk_tb_pkg::RATE_ONE));
+    block_fire
+    && 10 * ((rate_offset < 0) ? -rate_offset : rate_offset) * NP * (longint'(block_cmd.block) + 1)
+       >= 9 * longint'(sbk_tb_pkg::RATE_ONE));
 
   // ===========================================================================
   // Overflow, retry and abort

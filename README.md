@@ -139,7 +139,7 @@ revision.
 CI runs
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
 `make test` prints one line per test and ends with `N passed, M failed`.
