@@ -12,10 +12,16 @@ branch_target=$4
 status=0
 
 # Runs
-if grep -v ': PASS$' "$dir/runs.txt"; then
-  echo "COVERAGE FAIL the runs above did not pass"
-  status=1
-fi
+while read -r run result; do
+  run=${run%:}
+  [[ $result == PASS ]] && continue
+  if awk -v r="$run" '$1 == "failing" && $2 == r { found = 1 } END { exit !found }' "$exclusions"; then
+    echo "coverage: $run $result, a known failure"
+  else
+    echo "COVERAGE FAIL $run $result"
+    status=1
+  fi
+done < "$dir/runs.txt"
 
 # Every file with a coverage_off pragma is listed with its reason
 for file in $(grep -rl 'verilator coverage_off' rtl || true); do

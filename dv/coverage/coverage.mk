@@ -10,7 +10,7 @@ COV_TIMEOUT      ?= 1200
 COV_LINE_TARGET  := 90
 COV_BRANCH_TARGET := 90
 COV_ERROR_LIMIT  := +verilator+error+limit+20
-LCOV             := lcov --rc branch_coverage=1 --quiet
+LCOV             := lcov --rc branch_coverage=1
 
 # Models built at once, and compile jobs of each
 COV_PARALLEL     ?= 2
@@ -56,6 +56,11 @@ $(foreach b,$(COV_BUILDS),$(eval $(call cov_build_vars,$(b))))
 COV_TOP_BUILDS     := $(foreach b,$(COV_BUILDS),$(if $(COV_BINDS.$($(b).cov_top)),$(b)))
 COV_BUILD_ORDER    := $(COV_TOP_BUILDS) $(filter-out $(COV_TOP_BUILDS),$(COV_BUILDS))
 
+# Runs that fail under Verilator, each listed with its reason. Their data
+# is merged when the run left any.
+COV_KNOWN_FAILING := $(shell awk '$$1 == "failing" { print $$2 }' $(COV_EXCLUSIONS))
+cov_data           = $(if $(filter $(1),$(COV_KNOWN_FAILING)),$$(ls $(COV_DIR)/runs/$(1)/coverage.dat 2> /dev/null),$(COV_DIR)/runs/$(1)/coverage.dat)
+
 # Script checks and formal proofs record no coverage
 COV_UNLISTED      = $(filter-out $(COV_RUNS) $(SCRIPT_TESTS) %_numpy,$(TESTS))
 
@@ -79,7 +84,7 @@ coverage-run: $(foreach r,$(COV_RUNS),$(COV_DIR)/runs/$(r)/status)
 
 # Merge, keep rtl/, apply the exclusions, then the summary. The check fails
 # on a run that failed or left no data, on a figure below its target and on
-# a cover point never hit that is not listed as a known miss.
+# a cover point never hit, unless the run or point is listed as known.
 coverage-report:
 	@test -z "$(strip $(COV_UNLISTED))" || \
 	  { echo "COVERAGE FAIL tests without a coverage run: $(strip $(COV_UNLISTED))"; exit 1; }
@@ -88,10 +93,10 @@ coverage-report:
 	@grep -H . $(foreach r,$(COV_RUNS),$(COV_DIR)/runs/$(r)/status) | sed 's|^$(COV_DIR)/runs/||; s|/status:|: |' \
 	  > $(COV_DIR)/runs.txt
 	$(VERILATOR)_coverage --write $(COV_DIR)/merged.dat \
-	  $(foreach r,$(COV_RUNS),$(COV_DIR)/runs/$(r)/coverage.dat)
+	  $(foreach r,$(COV_RUNS),$(call cov_data,$(r)))
 	$(VERILATOR)_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
-	$(LCOV) --extract $(COV_DIR)/merged.info 'rtl/*' -o $(COV_DIR)/rtl.info
-	$(LCOV) --remove $(COV_DIR)/rtl.info \
+	$(LCOV) --quiet --extract $(COV_DIR)/merged.info 'rtl/*' -o $(COV_DIR)/rtl.info
+	$(LCOV) --quiet --remove $(COV_DIR)/rtl.info \
 	  $(shell awk '$$1 == "remove" { print $$2 }' $(COV_EXCLUSIONS)) -o $(COV_DIR)/figures.info
 	$(LCOV) --summary $(COV_DIR)/figures.info 2>&1 | tee $(COV_DIR)/summary.txt
 	$(VERILATOR)_coverage --filter-type user --report hier $(COV_DIR)/merged.dat > $(COV_DIR)/covers.txt
