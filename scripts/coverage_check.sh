@@ -47,25 +47,33 @@ for kind in lines branches; do
   fi
 done
 
-# Cover points, each name followed by its count line in the hierarchy report
+# Cover points, each name followed by its count line in the hierarchy
+# report. A checker bound into several testbenches counts as hit when any
+# of its instances was hit, so a point is named by instance and property.
 awk '/^ *[^ ]*\.cover_[^ ]*$/ { name = $1; next }
-     name != "" && $1 == "user" { print name, ($4 == "(0/1)" ? "missed" : "hit"); name = "" }' \
-  "$dir/covers.txt" > "$dir/covers_hit.txt"
+     name != "" && $1 == "user" {
+       count = split(name, part, ".")
+       key = part[count - 1] "." part[count]
+       if (!(key in hit)) hit[key] = 0
+       if ($4 != "(0/1)") hit[key] = 1
+       name = ""
+     }
+     END { for (key in hit) print key, (hit[key] ? "hit" : "missed") }' \
+  "$dir/covers.txt" | sort > "$dir/covers_hit.txt"
 if [[ ! -s $dir/covers_hit.txt ]]; then
   echo "COVERAGE FAIL no cover points in $dir/covers.txt"
   status=1
 fi
 echo "coverage: $(grep -c ' hit$' "$dir/covers_hit.txt") of $(wc -l < "$dir/covers_hit.txt") cover points hit"
-while read -r name result; do
-  point=${name##*.}
-  known=$(awk -v p="$point" '$1 == "missed" && $2 == p' "$exclusions")
+while read -r point result; do
+  known=$(awk -v p="${point#*.}" '$1 == "missed" && $2 == p' "$exclusions")
   if [[ $result == missed && -z $known ]]; then
-    echo "COVERAGE FAIL $name never hit"
+    echo "COVERAGE FAIL $point never hit"
     status=1
   elif [[ $result == missed ]]; then
-    echo "coverage: $name never hit, a known miss"
+    echo "coverage: $point never hit, a known miss"
   elif [[ -n $known ]]; then
-    echo "coverage: $name hit, but listed as a known miss"
+    echo "coverage: $point hit, but listed as a known miss"
   fi
 done < "$dir/covers_hit.txt"
 
