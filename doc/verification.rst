@@ -632,9 +632,11 @@ better guide.
 
 Lower optimisation levels were not compared with these, because every
 top-level build took 18 to 29 minutes of wall time on the shared machine.
-From these CPU times the whole target is expected to take about 16
-minutes on 8 idle cores: about 1,400 CPU seconds of builds and about
-5,500 of runs. This estimate was not measured on an idle machine.
+From these CPU times the whole target is expected to take at least 16
+minutes on 8 idle cores: about 1,400 CPU seconds of builds and at least
+5,500 of runs. It is a lower bound, because the receiver runs had used
+about 100 CPU seconds each when they reached the limit, and it was not
+measured on an idle machine.
 
 8.2 Exclusions
 --------------
