@@ -141,6 +141,13 @@
     return -1;
   endfunction
 
+  // Any kill on kill_bus in a cycle
+  function bit kill_in_cycle(longint unsigned cycle);
+    foreach (sbk_hub::kills[i])
+      if (sbk_hub::kills[i].cycle == cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function longint unsigned safe_slot_cycle(int ctx, int job, int bin);
     foreach (sbk_hub::slots[i])
       if (sbk_hub::slots[i].tag.ctx == 2'(ctx) && sbk_hub::slots[i].tag.job == 8'(job)
@@ -177,6 +184,7 @@
     int              landing;
     int              index;
     int              missed[$];
+    int              occupied[$];
     int              second_hits;
     int              runs;
     longint unsigned first;
@@ -263,6 +271,14 @@
         latency += landing - offsets[o];
         landed = (landing == offsets[o]);
 
+        // The kill interface carries one kill a cycle. An offset taken by
+        // another kill, such as the discard's own, is covered by a landing
+        // in the next cycle.
+        if (!landed && landing == offsets[o] + 1 && kill_in_cycle(discarded + longint'(offsets[o]))) begin
+          occupied.push_back(offsets[o]);
+          landed = 1'b1;
+        end
+
         // records, retry order and the priority start
         foreach (jobs[j])
           if (!jobs[j].matched)
@@ -295,6 +311,9 @@
 
     $display("[%0t] kill_offsets: %0d offsets from %0d to %0d in steps of %0d, %0d runs, %0d second discards in a rerun, %0d offsets missed",
              $time, offsets.size(), first_offset, last_offset, step, runs, second_hits, missed.size());
+    foreach (occupied[k])
+      $display("[%0t] kill_offsets: offset %0d carried another kill, and the priority kill landed one cycle later",
+               $time, occupied[k]);
     foreach (missed[m]) `SBK_ERROR(("kill_offsets: no priority kill landed %0d cycles after the discard", missed[m]));
   endtask
 
