@@ -802,6 +802,10 @@
     if (!offload) $fatal(1, "share runs in the offload build, where every context has a snapshot");
     shares = '{4, 2, 1, 1};
     shares.shuffle();
+
+    // a fixed order of weights, such as 1:1:2:4 for weight 1 at context 0
+    if ($value$plusargs("SBK_SHARE_ORDER=%d:%d:%d:%d", shares[0], shares[1], shares[2], shares[3]))
+      $display("[%0t] share: weights in the order given", $time);
     weights = shares;
     load_l5();
     for (int c = 0; c < CTX; c++) begin
