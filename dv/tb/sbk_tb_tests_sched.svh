@@ -779,6 +779,7 @@
 
   task automatic test_share();
     int              weights[CTX];
+    int              order;
     int              programmed[CTX];
     int              shares[CTX];
     int              expected_owners[$];
@@ -803,9 +804,10 @@
     shares = '{4, 2, 1, 1};
     shares.shuffle();
 
-    // a fixed order of weights, such as 1:1:2:4 for weight 1 at context 0
-    if ($value$plusargs("SBK_SHARE_ORDER=%d:%d:%d:%d", shares[0], shares[1], shares[2], shares[3]))
-      $display("[%0t] share: weights in the order given", $time);
+    // a fixed order of weights, one digit a context, such as 1124 for
+    // weight 1 at context 0
+    if ($value$plusargs("SBK_SHARE_ORDER=%d", order))
+      for (int c = 0; c < CTX; c++) shares[c] = (order / (10 ** (CTX - 1 - c))) % 10;
     weights = shares;
     load_l5();
     for (int c = 0; c < CTX; c++) begin

@@ -58,7 +58,7 @@ $(eval $(call top_test,reset_midjob,rx,reset_midjob,37,SBK_LAYOUT_SIZE))
 
 # Scheduling, isolation and abort
 $(eval $(call top_test,share,ax,share,41,SBK_LAYOUT_SIZE))
-$(eval $(call top_test,share_rotated,ax,share,43,SBK_LAYOUT_SIZE,+SBK_SHARE_ORDER=1:1:2:4))
+$(eval $(call top_test,share_rotated,ax,share,43,SBK_LAYOUT_SIZE,+SBK_SHARE_ORDER=1124))
 $(eval $(call top_test,priority,ax,priority,42,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,isolation_abort,ax,isolation_abort,43,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,isolation_abort,rx,isolation_abort,44,SBK_LAYOUT_SIZE))
