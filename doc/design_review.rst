@@ -293,8 +293,10 @@ the bank layout and write-back spacing of the full-code-space sums, their
 
 Kills were changed to name slots by number, and the peak unit's filter of
 the last kill to a map of cut numbers per context. The change was worked
-through the cases below by its designer and checked by the kill filter
-proof. A review by a reviewer who took no part in it has not yet been made.
+through the cases R4-1 to R4-6 by its designer and checked by the kill
+filter proof. A reviewer who took no part in it then worked it through
+from the requirements, the architecture and the change, and found R4-7
+and R4-8.
 
 .. list-table:: Findings on the slot-numbered kill
    :header-rows: 1
@@ -357,6 +359,30 @@ proof. A review by a reviewer who took no part in it has not yet been made.
        preempted slot gives its number back, and a read error or a stop
        ends the job, whose next start opens the window again.
      - ``sbk_sched_checker`` window assertion in every top-level test
+   * - R4-7
+     - Context 0's record is being written, so the peak unit does not take
+       ends. Context 1's job ends, its engine goes idle as soon as the end
+       is offered, and its next job begins. The peak unit clears context
+       1's state for the new job, then takes the old end, writes the old
+       job's record from the cleared state and stops the new job, whose
+       results are then all dropped until its timeout. This fault is older
+       than the slot numbers.
+     - High
+     - A context's next job begins only after the peak unit has taken the
+       end of its previous job.
+     - ``top_ax_end_overtake``
+   * - R4-8
+     - The kill filter proof assumes that no slot is stamped in the first
+       cycle of a discard's fence, while the scheduler, which sees the
+       outcome one cycle later, can take a slot then. The filter handles
+       that slot, because the kill's range covers it, but the proof does
+       not reach the sequence. The four-context task, bounded at 12
+       cycles, is too short for a discard and its kill to meet a number
+       wrap.
+     - Low
+     - None yet. The proof's limits are stated in the verification plan,
+       section 7.3.
+     - ``sbk_peak_checker`` kill rule in every top-level test
 
 The cases also checked and found sound were two kills of a context that
 meet in the engine, where the older first number wins and the bins and
@@ -367,3 +393,59 @@ a rerun is in flight, wrapping of the slot number within a job of 255
 bins, and a reset in mid-job. The bin-255 kill that cleared the filter,
 the peak unit's rerun mark and the scheduler's rule that held a read error
 until a rerun committed existed only for the old filter, and were removed.
+
+6. Findings on the Early Turn
+=============================
+
+The slot choice was changed so that a context of weight 1 may take its
+next turn early while the turn's holder waits at a job boundary. A
+reviewer who took no part in the change worked it through from the
+requirements, the architecture and the change, with a model of the slot
+choice over every placement of the weights 4:2:1:1.
+
+.. list-table:: Findings on the early turn
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R5-1
+     - Weights 1:1:2:4 in context order. Context 3 holds the turn at a job
+       boundary and context 0 takes an early turn. When the turn later
+       wraps past context 0, the distance from the turn to context 0 is
+       formed one bit too wide, so context 0 is never counted as passed,
+       keeps its early flag and is skipped in every later round. It gets
+       no slot and its jobs time out or hang.
+     - High
+     - The distance is cut to the width of a context number before the
+       compare.
+     - ``top_ax_share_rotated``
+   * - R5-2
+     - Weights 2:1:1:1. A 64-slot window that starts at a regular slot of
+       context 2 and ends just after one of its early slots holds 14 of
+       its slots against a share of 12.8.
+     - Low
+     - None. The one-slot bound is stated for 4:2:1:1, where a round
+       moves one slot forward within itself and every window stays within
+       one slot. The interface specification says so.
+     - ``top_ax_share``, ``top_ax_share_rotated``
+   * - R5-3
+     - A holder that is draining after a discard also waits with credits,
+       so a context of weight 1 can take an early turn in the middle of
+       the holder's job, and the rerun then starts in an empty sequencer
+       and transforms its replicas again.
+     - Low
+     - None. Shares are unchanged, and the cost is one replica transform.
+       The unit specification states the case.
+     - ``top_ax_retry_order`` (records only)
+
+The reviewer also checked and found sound the index-order 4:2:1:1 case
+with boundaries at every slot of a turn, an early slot entering only an
+empty sequencer, so that a priority kill never hits it, a priority job
+while an early turn is outstanding, the credits of the holder and of the
+early context, an early context that is held, has a full ring, is aborted
+or ends its job on the early slot, a holder that is aborted, times out,
+has a read error or a full ring, weights 1:1:1:1, and reset.

@@ -368,7 +368,10 @@ With four backlogged contexts weighted 4:2:1:1 and every context ready,
 the slots repeat in the order 4, 2, 1, 1, and every 64-slot window holds
 exactly 32, 16, 8 and 8 slots. At these weights an early turn moves one
 slot forward by less than a round, and each window still holds every
-context's share to within one slot.
+context's share to within one slot, in any order of the weights among the
+contexts. At other weights the bound can be exceeded by a fraction of a
+slot (at 2:1:1:1 a window can hold 14 slots of a weight-1 context against
+a share of 12.8).
 
 While a priority job is ready, no bin of another context is offered to the
 sequencer. A bin of another context that the sequencer holds ahead of the

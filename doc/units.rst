@@ -451,7 +451,9 @@ one-bit flag per context records the early turn, and at most one is set.
 Only a whole turn moves, because a slot that enters the sequencer after
 another context's slot waits for the sequencer to empty, which costs the
 FFT about as many cycles as the wait it fills. A slot taken early always
-enters an empty sequencer. A new turn sets the credits to the weight,
+enters an empty sequencer. A holder that drains its later bins after a
+discard also waits, so an early turn can fall in the middle of its job,
+and its rerun then transforms its replicas again. A new turn sets the credits to the weight,
 whatever was left from an earlier turn. While a priority job is ready the
 slot choice offers only priority work, and a speculative bin of another
 context that the sequencer holds, or takes later, is killed at once and
