@@ -798,7 +798,12 @@ of a second request, 8 held slots, a killed request and an error beat.
 The contexts task of the kill filter proof is bounded at 12 cycles,
 because the solver runs out of time past about 16 cycles with four
 contexts of free traffic. The filter's contexts share no state, so the
-unbounded proof of one context carries the property.
+unbounded proof of one context carries the property. The bound is too
+short for a discard and its kill to meet a wrap of the slot number. The
+slot model also stamps no number in the first cycle of a discard's fence,
+although the scheduler can take a slot then, one cycle before it sees the
+outcome. The filter covers that slot through the kill's range, which the
+proof does not reach, and ``sbk_peak_checker`` checks it in simulation.
 
 7.4 Assertions in simulation
 ----------------------------
