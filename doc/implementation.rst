@@ -185,28 +185,33 @@ so it overstates a miss wherever a small cell drives a large load. The
 estimate moves by some tens of picoseconds between runs after small changes
 of the RTL, and the netlist slack by up to 100 ps, because any change of
 the text draws the cells anew. All figures below were measured by ``make
-synth`` at the full size, with the RTL and the synthesis aim of this
-revision.
+synth`` at the full size, with the synthesis aim of this revision, on the
+RTL of this revision before its last two scheduler changes (the turn
+distance of section 2.6 of the interface specification and the job begin
+after the previous job's end), which touch a few gates of ``u_sched``.
 
 .. table:: Synthesis totals at the slow corner
 
    ============================== ============ ============ ===============
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
-   Cells, macros included         847,154      848,830      ``make synth``
-   Registers                      169,295      169,797      ``make synth``
-   Area, um2                      659,925      472,152      ``make synth``
+   Cells, macros included         857,138      858,558      ``make synth``
+   Registers                      169,492      169,980      ``make synth``
+   Area, um2                      660,972      472,922      ``make synth``
    Macros                         278          222          ``make synth``
-   Setup slack, estimate, ps      +179         +136         ``make synth``
-   Worst slack, netlist, ps       +5.2         +43.7        ``make synth``
-   Total negative slack, netlist  0 ps         0 ps         ``make synth``
-   Failing endpoints, netlist     0            0            ``make synth``
+   Setup slack, estimate, ps      +87          +96          ``make synth``
+   Worst slack, netlist, ps       \-36.2       \-1.8        ``make synth``
+   Total negative slack, netlist  \-90.7 ps    \-3.3 ps     ``make synth``
+   Failing endpoints, netlist     6            2            ``make synth``
    ============================== ============ ============ ===============
 
-The worst netlist path of the receiver build is a partial product of the
-twiddle multiplier of stage 7 of ``u_fft`` (``real_mag_q`` to ``partial_q``), and
-that of the offload build a partial product of a squaring lane of
-``u_comb`` (``magnitude`` to ``partials``). Hold is timed at the fast
+The failing netlist paths of the receiver build are five digit sums of the
+spectrum multiplier ``sbk_xmul_product`` (``op_c_re`` and ``op_c_im`` to
+``part_high`` and ``part_low``) and one partial product of a
+full-code-space lane of ``u_comb`` at \-0.1 ps. Those of the offload build
+are partial products of a full-code-space lane (``magnitude`` to
+``partials``). The run before the slot numbers, the early turn and the read
+address reset were merged met the clock in both netlists (section 4.5). Hold is timed at the fast
 corner and given in section 4.7.
 
 4.2 Units
@@ -223,14 +228,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  6,248    1,354     188,684    868        56     +445.9   21
-   u_wipe    36,149   7,648     5,305      5,305      0      +81.6    20
-   u_fft     229,222  30,785    85,449     30,068     91     +5.2     25
-   u_xmul    60,518   14,174    230,274    8,748      84     +64.3    21
-   u_comb    433,103  96,660    136,785    65,305     36     +50.3    27
-   u_peak    33,405   7,285     4,688      4,688      0      +152.6   19
-   u_sched   18,434   4,508     3,249      2,672      7      +71.5    20
-   u_regs    29,908   6,881     5,479      4,103      4      +153.9   27
+   u_ingest  6,209    1,354     188,680    864        56     +281.7   18
+   u_wipe    36,244   7,676     5,309      5,309      0      +45.9    23
+   u_fft     231,083  30,785    85,632     30,250     91     +4.9     24
+   u_xmul    60,611   14,258    230,283    8,757      84     \-36.2   18
+   u_comb    436,717  96,688    137,103    65,622     36     \-0.1    25
+   u_peak    37,515   7,258     5,181      5,181      0      +111.9   26
+   u_sched   18,723   4,592     3,299      2,722      7      +35.7    29
+   u_regs    29,868   6,881     5,475      4,099      4      +139.4   21
    ========= ======== ========= ========== ========== ====== ======== =====
 
 .. table:: Units, offload build (``make synth``)
@@ -238,14 +243,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  4,749    1,067     1,751      650        4      +191.8   29
-   u_wipe    36,834   7,724     5,384      5,384      0      +62.1    26
-   u_fft     231,789  30,785    85,755     30,373     91     +59.3    25
-   u_xmul    62,912   14,288    230,516    8,990      84     +87.5    26
-   u_comb    427,926  96,660    136,277    64,797     36     +43.7    27
-   u_peak    33,187   7,285     4,686      4,686      0      +83.6    27
-   u_sched   20,644   4,918     3,553      2,977      7      +52.4    10
-   u_regs    30,511   7,070     4,212      4,212      0      +96.7    23
+   u_ingest  4,811    1,087     1,760      659        4      +102.9   28
+   u_wipe    36,622   7,756     5,357      5,357      0      +0.6     24
+   u_fft     231,773  30,785    85,682     30,300     91     +9.8     25
+   u_xmul    62,736   14,374    230,513    8,987      84     +35.5    26
+   u_comb    433,927  96,688    136,682    65,202     36     \-1.8    25
+   u_peak    37,098   7,258     5,120      5,120      0      +40.7    24
+   u_sched   20,909   4,962     3,584      3,007      7      +3.7     11
+   u_regs    30,417   7,070     4,207      4,207      0      +125.1   26
    ========= ======== ========= ========== ========== ====== ======== =====
 
 4.3 Macros
@@ -278,13 +283,12 @@ there are 166.7 ps lower.
    ======== ========= ====== ================================================
    Build    Slack ps  Depth  From and to
    ======== ========= ====== ================================================
-   Offload  +136      26     u_peak/s1_item to u_peak/s2_neighbor
-   Offload  +143      27     u_peak/u_threshold.partial to
-                             u_peak/u_threshold.nibble
-   Receiver +179      28     u_fft/g_stage[4] delay line (out_q) to
-                             u_fft/g_stage[4] ``tail_overflow_q``
-   Receiver +191      26     u_comb/u_stage2.pick_lane to
-                             u_comb/u_stage2.half_differ
+   Offload  +96       29     u_comb/u_stage2.part_aligned to
+                             u_comb/u_stage2.trial_value
+   Receiver +87       27     u_fft/g_stage[0] delay line (out_q) to
+                             u_fft/g_stage[0] delay line (high_q)
+   Receiver +93       27     u_fft/g_stage[0] delay line (out_q) to
+                             u_fft/g_stage[0] delay line (low_q)
    ======== ========= ====== ================================================
 
 4.5 Timing Fixes and Remaining Misses
@@ -345,16 +349,17 @@ was measured and taken back: it put the schedule bit, read by slot from
 the frame table, at the head of the carry chain, and the offload estimate
 missed the clock by 60 ps.
 
-No setup path misses the clock in either build, by the estimate or in the
-netlist. The float conversion is no longer near the period: none of the
-1,000 latest netlist endpoints of either build lies in it, and these reach
-+112 ps. The least margin is that of the receiver netlist, +5.2 ps in the
-twiddle multiplier of stage 7 of ``u_fft``, which is within the run-to-run
-movement of the netlist slack (section 4.1). By the estimate every path of
-the receiver build has at least +179 ps, and the offload netlist meets the
-same path at +59.3 ps. The first run of ``make synth`` after the change
-met the clock. A second run, after a change of the reports only, wrote the
-same netlist.
+The first run of ``make synth`` after the float change, before the slot
+numbers, the early turn and the read address reset were merged, met the
+clock in both builds by the estimate (+179 ps receiver, +136 ps offload)
+and in the netlist (+5.2 ps receiver, +43.7 ps offload, no failing
+endpoint), and none of the 1,000 latest netlist endpoints lay in the float
+conversion. A second run, after a change of the reports only, wrote the
+same netlist. The run on the merged RTL (section 4.1) meets the estimate
+in both builds but misses in the netlist by 36.2 ps on six endpoints
+(receiver) and by 1.8 ps on two (offload). The receiver's misses are in the
+spectrum multiplier, which met at +64.3 ps in the run before, so the new
+text moved them (section 4.1). No RTL change has yet been made for them.
 
 4.6 Parked Records
 ------------------
@@ -369,9 +374,9 @@ synthesis keeps 2,948 as registers. Their figures are given below.
    ============================== ============ ============
    Figure                         Receiver     Offload
    ============================== ============ ============
-   Cells                          10,936       11,023
+   Cells                          10,989       10,978
    Registers                      2,948        2,948
-   Area, um2                      1,558.8      1,565.8
+   Area, um2                      1,562.6      1,565.2
    Register area, um2             859.6        859.6
    ============================== ============ ============
 
@@ -394,11 +399,11 @@ are listed below.
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
    Worst hold slack, ps           \-19.6       \-23.5       ``make synth``
-   Total negative hold slack, ps  \-20,562     \-24,407     ``make synth``
-   Failing hold endpoints         1,903        2,153        ``make synth``
+   Total negative hold slack, ps  \-20,663     \-24,760     ``make synth``
+   Failing hold endpoints         1,900        2,150        ``make synth``
    Worst into flip-flops, ps      +11.7        +11.7        ``make synth``
    Worst into macro inputs, ps    \-11.5       \-11.9       ``make synth``
-   Worst from inputs, ps          +80.5        +36.7        ``make synth``
+   Worst from inputs, ps          +78.9        +36.7        ``make synth``
    Worst to outputs, ps           \-19.6       \-23.5       ``make synth``
    ============================== ============ ============ ===============
 
@@ -410,18 +415,6 @@ of \-3 % of the period, which asks 50 ps after the clock edge, and the
 interrupt, APB and AXI outputs come straight from registers. Both kinds
 are left to the hold repair of layout, which has not been run on these
 netlists.
-
-The one remaining miss is the normalizing stage of the float conversion in
-the squaring lanes of ``u_comb`` in the receiver build, from ``length_q``
-to ``stat``, at \-27.5 ps on three lanes. ``length_q`` drives the shift
-and the exponent sum of its lane through one small inverter with 24 loads,
-and the exponent range test selects all 24 bits of the statistic word, so
-the unbuffered netlist overstates this path. Its best slack was +36.6 ps,
-in the receiver build of the run before the scheduler change, and the
-offload build meets it at +7.3 ps. The estimate of the same stage meets
-the clock in both builds. The latest path of the offload estimate, the
-hypothesis stage at +43 ps, stayed between +43 ps and +114 ps over the
-last three runs of ``make synth``.
 
 5. Layout
 =========
