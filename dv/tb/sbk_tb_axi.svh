@@ -48,6 +48,7 @@ class sbk_axi_memory;
   // ring writes
   int              awready_percent   = 60;
   int              wready_percent    = 70;
+  int              min_write_latency = 1;
   int              max_write_latency = 200;
   int              bvalid_percent    = 70;
   sbk_axi_write    aw_queue[$];
@@ -284,7 +285,7 @@ class sbk_axi_memory;
     while (aw_queue.size() != 0 && w_bursts.size() != 0) begin
       write = aw_queue.pop_front();
       beats = w_bursts.pop_front();
-      write.due_cycle = sbk_hub::core_cycle + longint'($urandom_range(max_write_latency, 1));
+      write.due_cycle = sbk_hub::core_cycle + longint'($urandom_range(max_write_latency, min_write_latency));
       if (write_error_armed && !write_error_injected
           && write.address >= write_error_low && write.address <= write_error_high) begin
         write.error          = 1'b1;

@@ -108,6 +108,7 @@ class sbk_test_runner;
       "overflow_isolation": test_overflow_isolation();
       "slot_race":       test_slot_race();
       "axi_error_busy":  test_axi_error_busy();
+      "end_behind_record": test_end_behind_record();
       "reg_map":         test_reg_map();
       "reg_header":      test_reg_header();
       "irq_mask":        test_irq_mask();

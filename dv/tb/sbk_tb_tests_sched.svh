@@ -1326,3 +1326,74 @@
       if (matched_records(c) != 1) `SBK_ERROR(("axi_error_busy: ctx %0d record differs from the model", c));
     checks++;
   endtask
+
+  // ===========================================================================
+  // Job end behind another context's ring write
+  // ===========================================================================
+
+  // Every write response comes 30,000 cycles after its data, so context 0's
+  // record holds the peak unit's record port and no other end is taken
+  // meanwhile. Context 1's first job ends in that time with its second job
+  // queued. All three records must match the model.
+  bit              end_watching;
+  longint unsigned end_offered_cycle;
+  longint unsigned end_taken_cycle;
+
+  task automatic watch_record_port(int ctx);
+    realtime offered;
+    realtime taken;
+    offered           = sbk_hub::record_offered[ctx];
+    taken             = sbk_hub::record_taken[ctx];
+    end_offered_cycle = 0;
+    end_taken_cycle   = 0;
+    while (end_watching) begin
+      @(posedge env.sys.core_clk);
+      if (sbk_hub::record_offered[ctx] != offered && end_offered_cycle == 0)
+        end_offered_cycle = sbk_hub::core_cycle;
+      if (sbk_hub::record_taken[ctx] != taken && end_taken_cycle == 0)
+        end_taken_cycle = sbk_hub::core_cycle;
+    end
+  endtask
+
+  task automatic test_end_behind_record();
+    localparam int LATENCY = 30000;
+    sbk_job          first;
+    sbk_job          ended;
+    sbk_job          queued;
+    longint unsigned end_cycle;
+
+    if (!offload) $fatal(1, "end_behind_record runs in the offload build");
+    load_l5();
+    env.record_limit          = 64'd1_000_000;
+    env.axi.min_write_latency = LATENCY;
+    env.axi.max_write_latency = LATENCY;
+    end_watching = 1'b1;
+    fork
+      watch_record_port(0);
+    join_none
+
+    first  = short_job("behind_first", 0, 1, 1, 1'b1);
+    ended  = short_job("behind_ended", 1, 3, 1, 1'b1);
+    queued = short_job("behind_queued", 1, 2, 1, 1'b1);
+    env.submit_job(first);
+    env.submit_job(ended);
+    env.submit_job(queued);
+    env.wait_records(3);
+    end_watching = 1'b0;
+
+    // the last commit of context 1's first job falls inside context 0's
+    // record offer
+    end_cycle = 0;
+    foreach (sbk_hub::bin_events[i])
+      if (sbk_hub::bin_events[i].tag.ctx == 2'd1 && sbk_hub::bin_events[i].tag.job == 8'(ended.number)
+          && sbk_hub::bin_events[i].commit && sbk_hub::bin_events[i].cycle > end_cycle)
+        end_cycle = sbk_hub::bin_events[i].cycle;
+    $display("[%0t] %s: ctx 0 record offered at %0d, taken at %0d, ctx 1 job %0d last commit at %0d",
+             $time, name, end_offered_cycle, end_taken_cycle, ended.number, end_cycle);
+    if (end_offered_cycle == 0 || end_cycle <= end_offered_cycle || end_cycle >= end_taken_cycle)
+      `SBK_ERROR(("end_behind_record: ctx 1 job %0d did not end while ctx 0's record was offered",
+                  ended.number));
+    for (int c = 0; c < 2; c++)
+      if (matched_records(c) != c + 1) `SBK_ERROR(("end_behind_record: ctx %0d records differ from the model", c));
+    checks++;
+  endtask

@@ -70,6 +70,7 @@ $(eval $(call top_test,overflow_isolation,ax,overflow_isolation,49,SBK_LAYOUT_SI
 $(eval $(call top_test,slot_race,rx,slot_race,50,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,axi_error_busy,ax,axi_error_busy,51,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,axi_error_busy_s52,ax,axi_error_busy,52,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,end_behind_record,ax,end_behind_record,111,SBK_LAYOUT_SIZE))
 
 
 # Registers, rings and interrupts
