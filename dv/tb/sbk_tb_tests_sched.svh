@@ -792,6 +792,7 @@
     int              run_length;
     int              longest[CTX];
     string           owners;
+    string           order;
     int              first;
     int              best_first;
     int              best_length;
@@ -804,8 +805,11 @@
     shares.shuffle();
 
     // a fixed order of weights, such as 1:1:2:4 for weight 1 at context 0
-    if ($value$plusargs("SBK_SHARE_ORDER=%d:%d:%d:%d", shares[0], shares[1], shares[2], shares[3]))
+    if ($value$plusargs("SBK_SHARE_ORDER=%s", order)) begin
+      if ($sscanf(order, "%d:%d:%d:%d", shares[0], shares[1], shares[2], shares[3]) != CTX)
+        $fatal(1, "share: SBK_SHARE_ORDER %s is not four weights", order);
       $display("[%0t] share: weights in the order given", $time);
+    end
     weights = shares;
     load_l5();
     for (int c = 0; c < CTX; c++) begin
