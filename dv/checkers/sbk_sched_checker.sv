@@ -300,6 +300,20 @@ module sbk_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> !job_running[start_tag.ctx])
   else $error("sbk_sched: context %0d started a job while another runs", start_tag.ctx);
 
+  // The peak unit builds a record from its context's state when it takes
+  // the end, and a job start clears that state
+  assert_start_after_end :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    start_valid |-> !(end_valid && end_tag.ctx == start_tag.ctx) && !engine_end[start_tag.ctx]
+  )
+  else
+    $error(
+        "sbk_sched: context %0d started job %0d before the peak unit took its last end",
+        start_tag.ctx,
+        start_tag.job
+    );
+
   assert_start_order :
   assert property (
     @(posedge clk) disable iff (!rst_n)

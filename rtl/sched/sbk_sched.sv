@@ -268,6 +268,7 @@ module sbk_sched
 
   begin_state_e              begin_state;
   logic         [ CTX_W-1:0] begin_ctx;
+  logic         [   CTX-1:0] end_waiting;
   logic         [   CTX-1:0] begin_candidate;
   logic         [   CTX-1:0] beginning;
   logic                      begin_pick_valid;
@@ -280,9 +281,15 @@ module sbk_sched
 
   // A context begins its next job once the last one has ended. Priority
   // contexts begin first.
+  // The engine is idle once its end is in the end port, but the peak unit
+  // builds the record from the context's state only when it takes the end,
+  // which can wait behind another context's record, and a job start clears
+  // that state. So no job of a context begins while its end waits there.
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
-      begin_candidate[c] = job_idle[c] && queue_waiting[c] != '0 && flush_count[c] == '0 &&
+      end_waiting[c]     = jobs.end_valid && jobs.end_tag.ctx == CTX_W'(c);
+      begin_candidate[c] = job_idle[c] && !end_waiting[c] && queue_waiting[c] != '0 &&
+                           flush_count[c] == '0 &&
                            !(contexts.abort_valid && contexts.abort_ctx == CTX_W'(c));
     end
     begin_pick_valid = 1'b0;
