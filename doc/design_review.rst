@@ -357,6 +357,17 @@ proof. A review by a reviewer who took no part in it has not yet been made.
        preempted slot gives its number back, and a read error or a stop
        ends the job, whose next start opens the window again.
      - ``sbk_sched_checker`` window assertion in every top-level test
+   * - R4-7
+     - A job engine goes idle when its end enters the end port, and the
+       end waits there while the peak unit writes another context's
+       record. The context's next job starts meanwhile and clears its
+       state, so the ended job's record is built from the new job's state
+       and the new job's results are dropped.
+     - High
+     - A context begins no job while its end waits in the end port, and
+       the scheduler checker asserts that no job start comes while an end
+       of its context is pending.
+     - ``top_ax_end_behind_record``
 
 The cases also checked and found sound were two kills of a context that
 meet in the engine, where the older first number wins and the bins and

@@ -468,6 +468,10 @@ bin not committed as the failing bin, or OK if every bin committed.
 
 The job ends of all contexts and the flushed entries share the one end
 port of the peak unit, and a context has at most one record in flight.
+An end can wait in that port while the peak unit writes another record,
+and the peak unit builds the record from the context's state when it takes
+the end, so a context's next job begins only after the peak unit has taken
+its previous job's end.
 
 8. Registers
 ============

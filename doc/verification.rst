@@ -277,6 +277,8 @@ software reads it from its result ring.
      - top_rx_slot_race
    * - Read error on the first burst of any bin with every context busy
      - top_ax_axi_error_busy, top_ax_axi_error_busy_s52
+   * - Job end of one context waiting behind another context's ring write, with the next job queued
+     - top_ax_end_behind_record
    * - Register reset values, fields and access types
      - top_ax_reg_map, top_rx_reg_map, top_ax_regs_map, top_rx_regs_map
    * - Register header against the register tables
