@@ -370,7 +370,7 @@ and R4-8.
      - High
      - A context's next job begins only after the peak unit has taken the
        end of its previous job.
-     - ``top_ax_end_overtake``
+     - ``top_ax_end_behind_record``
    * - R4-8
      - The kill filter proof assumes that no slot is stamped in the first
        cycle of a discard's fence, while the scheduler, which sees the
