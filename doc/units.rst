@@ -477,8 +477,9 @@ context setup, pass submissions to the scheduler and wait for its answer,
 write code words to the sequencer, pass capture commands to the ingest,
 and write every record into its context's result ring. ``sbk_regs`` holds
 the register file and the ring state, ``sbk_regs_counters`` the
-per-context counters, ``sbk_regs_ring_rx`` the on-chip rings of the
-receiver build and ``sbk_regs_ring_ax`` the AXI4 ring writer of the
+per-context counters, ``sbk_regs_park`` the record parked for each
+context while its ring is full, ``sbk_regs_ring_rx`` the on-chip rings of
+the receiver build and ``sbk_regs_ring_ax`` the AXI4 ring writer of the
 offload build.
 
 An access is decoded from the APB inputs in its first cycle, and the

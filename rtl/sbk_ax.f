@@ -71,6 +71,7 @@ rtl/sched/sbk_sched_check.sv
 rtl/sched/sbk_sched_job.sv
 rtl/sched/sbk_sched_step.sv
 rtl/regs/sbk_regs.sv
+rtl/regs/sbk_regs_park.sv
 rtl/regs/sbk_regs_counters.sv
 rtl/regs/sbk_regs_ring_ax.sv
 rtl/top/sbk_top_ax.sv

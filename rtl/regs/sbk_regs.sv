@@ -200,7 +200,7 @@ module sbk_regs
   // back or a smaller RING_SIZE) is taken off the record port and parked, so
   // the records of the other contexts go on. It is written, ahead of the
   // port, once its ring has room again.
-  sbk_record_t [  CTX-1:0] park_record;
+  sbk_record_t             park_record;
   logic        [  CTX-1:0] park_ready;
   logic                    park_any;
   logic        [CTX_W-1:0] park_pick;
@@ -235,7 +235,7 @@ module sbk_regs
   assign ring_start   = park_start || port_start;
   assign start_ctx    = park_start ? park_pick : record_ctx;
   assign start_entry  = ring_head[start_ctx] & entry_mask[start_ctx];
-  assign write_record = ring_from_park ? park_record[ring_ctx] : records.record;
+  assign write_record = ring_from_park ? park_record : records.record;
   assign ring_words   = record_words(write_record);
 
   always_ff @(posedge clk) begin
@@ -258,10 +258,14 @@ module sbk_regs
     end
   end
 
-  // parked data, meaningful only while its flag is set
-  always_ff @(posedge clk) begin
-    if (park_take) park_record[record_ctx] <= records.record;
-  end
+  sbk_regs_park u_park (
+      .clk        (clk),
+      .take       (park_take),
+      .take_ctx   (record_ctx),
+      .take_record(records.record),
+      .read_ctx   (ring_ctx),
+      .read_record(park_record)
+  );
 
   if (RECEIVER) begin : g_ring_rx
 
