@@ -111,9 +111,9 @@ def source_lines(path):
         yield number, text
 
 
-def candidates(root, excluded):
+def candidates(root, excluded, units):
     control, other = [], []
-    for unit in UNITS:
+    for unit in units:
         folder = root / "rtl" / unit
         if not folder.is_dir():
             print(f"draw_mutants: no folder rtl/{unit}", file=sys.stderr)
@@ -217,6 +217,13 @@ def main():
         metavar="REGEX",
         help="leave out files whose path matches, decided before the draw",
     )
+    parser.add_argument(
+        "--unit",
+        action="append",
+        choices=UNITS,
+        metavar="UNIT",
+        help="draw only from these unit folders (default: every unit)",
+    )
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -244,7 +251,7 @@ def main():
 
     # Sites already in the table are not drawn again
     taken = {f"{row['file']}:{row['line']}" for row in rows}
-    control, other = candidates(root, args.exclude)
+    control, other = candidates(root, args.exclude, args.unit or UNITS)
     control = [site for site in control if site not in taken]
     other = [site for site in other if site not in taken]
     if len(control) < wanted["C"] or len(other) < wanted["O"]:
