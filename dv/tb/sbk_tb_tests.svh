@@ -99,6 +99,7 @@ class sbk_test_runner;
       "sched_isolation": test_sched_isolation();
       "sched_ring_full": test_sched_ring_full();
       "sched_random":    test_sched_random();
+      "source_reserved": test_source_reserved();
       "share":           test_share();
       "priority":        test_priority();
       "isolation_abort": test_isolation("abort");

@@ -1322,3 +1322,43 @@
       if (matched_records(c) != 1) `SBK_ERROR(("axi_error_busy: ctx %0d record differs from the model", c));
     checks++;
   endtask
+
+  // ===========================================================================
+  // Reserved snapshot source
+  // ===========================================================================
+
+  // Source 3 names no receiver slot, so it is refused with BAD_SOURCE even
+  // when the context owns both slots. The same job from slot 0 then runs,
+  // and its record matches the model.
+  task automatic test_source_reserved();
+    sbk_job_cfg      good;
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    longint unsigned first[2];
+    int              ctx;
+
+    if (offload) $fatal(1, "source_reserved runs in the receiver build");
+    ctx    = $urandom_range(CTX - 1, 0);
+    good   = l5_dual_cfg(4, LOG2_W_MIN, 2, 0.0);
+    signal = l5_signal(good, 0, default_cn0());
+    load_l5();
+    env.fe.source = signal;
+    env.wait_linked(100000);
+    env.capture_slot(ctx, 0, 1'b0, first[0]);
+    env.capture_slot(ctx, 1, 1'b0, first[1]);
+
+    // refused with both slots owned
+    good.start = 20'($urandom_range(16, 1));
+    job = receiver_job("source_reserved", ctx, good, signal, 0, 0, first[0]);
+    job.truth.valid = 1'b0;
+    cfg = good.copy();
+    cfg.source = 2'd3;
+    refuse(ctx, cfg, SUBMIT_BAD_SOURCE);
+
+    // the context is not held up by the refusal
+    env.submit_job(job);
+    env.wait_records(1);
+    if (matched_records(ctx) != 1) `SBK_ERROR(("source_reserved: ctx %0d record differs from the model", ctx));
+    checks++;
+  endtask
