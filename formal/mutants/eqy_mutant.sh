@@ -25,10 +25,15 @@ IFS=$'\t' read -r _ file line old new _ <<< "$row"
 # Gold and gate trees
 rm -rf "$work"
 mkdir -p "$work"
+# The macro models and any wrapper of the row's own proof go with each tree
 for tree in gold gate; do
   mkdir -p "$work/$tree"
   cp -r rtl "$work/$tree/"
   cp rtl/*.f "$work/$tree/"
+  cp -r dv/macros "$work/$tree/macros"
+  for wrapper in formal/mutants/"$id"_*.sv; do
+    [[ -f $wrapper ]] && cp "$wrapper" "$work/$tree/"
+  done
 done
 
 # Line must read as drawn
