@@ -413,7 +413,8 @@ not change.
    5     BAD_CODES      A named code set has a secondary length of 0 or
                         above 100
    6     BAD_SOURCE     The snapshot is too short, or a receiver slot is
-                        not valid or not owned by the context
+                        not valid or not owned by the context, or the
+                        source names no slot
    7     BAD_BINS       Zero bins
    8     BAD_RATE       A rate word outside ``[2^30, 2^31)``
    9     BAD_PARTITION  A named code set, a named slot (receiver build) or
@@ -450,7 +451,8 @@ A job descriptor is 16 words. Words 12 to 15 are reserved and ignored.
           [28:24] blocks B (full code space), [29] both channels (full code
           space)
    1      [3:0] data code set, [7:4] pilot code set, [11:8] noise code set,
-          [13:12] source (0 slot 0, 1 slot 1, 2 joined; receiver build)
+          [13:12] source (0 slot 0, 1 slot 1, 2 joined, 3 no slot; receiver
+          build)
    2      [13:0] window start w0, taken modulo N_P
    3      Carrier word f0
    4      Carrier step df
