@@ -100,6 +100,7 @@ class sbk_test_runner;
       "sched_ring_full": test_sched_ring_full();
       "sched_random":    test_sched_random();
       "source_reserved": test_source_reserved();
+      "snapshot_length": test_snapshot_length();
       "share":           test_share();
       "priority":        test_priority();
       "isolation_abort": test_isolation("abort");

@@ -1362,3 +1362,51 @@
     if (matched_records(ctx) != 1) `SBK_ERROR(("source_reserved: ctx %0d record differs from the model", ctx));
     checks++;
   endtask
+
+  // ===========================================================================
+  // Snapshot length after an unlike descriptor
+  // ===========================================================================
+
+  // Long and short jobs are submitted in turn to one context, each with a
+  // snapshot of exactly the length it needs, which is accepted, and each
+  // again with one sample less, which is refused with BAD_SOURCE. A check
+  // that used the length needed by the previous descriptor fails both ways.
+  task automatic test_snapshot_length();
+    sbk_job_cfg cfg;
+    sbk_job     jobs[2];
+    sbk_signal  signal;
+    int         ks[2];
+    int         ctx;
+
+    if (!offload) $fatal(1, "snapshot_length runs in the offload build");
+    load_l5();
+    ctx = $urandom_range(CTX - 1, 0);
+    ks  = '{$urandom_range(10, 8), $urandom_range(2, 1)};
+
+    // exact lengths accepted
+    foreach (ks[i]) begin
+      cfg = l5_dual_cfg(ks[i], LOG2_W_MIN, 2, 0.0);
+      cfg.start = 20'($urandom_range(16, 1));
+      signal = l5_signal(cfg, 0, default_cn0());
+      signal.place_boundary(real'(cfg.start), $urandom_range(99, 0));
+      jobs[i] = env.new_job($sformatf("snapshot_length_k%0d", ks[i]), ctx, cfg);
+      env.offload_snapshot(jobs[i], signal, 0);
+      jobs[i].truth.valid = 1'b0;
+      if (jobs[i].cfg.length != 20'(jobs[i].cfg.snapshot_needed()))
+        `SBK_ERROR(("snapshot_length: K %0d snapshot of %0d samples, %0d needed", ks[i],
+                    jobs[i].cfg.length, jobs[i].cfg.snapshot_needed()));
+      env.submit_job(jobs[i]);
+    end
+
+    // one sample short refused, long after short and short after long
+    for (int n = 0; n < 2; n++) begin
+      cfg = jobs[n].cfg.copy();
+      cfg.length = cfg.length - 20'd1;
+      refuse(ctx, cfg, SUBMIT_BAD_SOURCE);
+    end
+
+    env.wait_records(2);
+    if (matched_records(ctx) != 2)
+      `SBK_ERROR(("snapshot_length: %0d of 2 records of ctx %0d match the model", matched_records(ctx), ctx));
+    checks++;
+  endtask

@@ -56,6 +56,7 @@ $(eval $(call top_test,sched_random_s59,ax,sched_random,59,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,sched_random_s60,ax,sched_random,60,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_midjob,rx,reset_midjob,37,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,source_reserved,rx,source_reserved,61,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,snapshot_length,ax,snapshot_length,62,SBK_LAYOUT_SIZE))
 
 # Scheduling, isolation and abort
 $(eval $(call top_test,share,ax,share,41,SBK_LAYOUT_SIZE))
