@@ -20,7 +20,7 @@ module sbk_sched_kill_seen
     input  logic               [CODE_SET_W-1:0]            code_set,
     input  logic               [           8:0]            code_word,
     input  logic               [ SEC_LEN_W-1:0]            code_length,
-    output logic                                           kill_valid,
+    output logic                                           valid_late,
     output sbk_tag_t                                       kill_tag,
     output logic                                           kill_whole_job,
     output logic               [SLOT_SEQ_W-1:0]            kill_last_seq
@@ -50,7 +50,8 @@ module sbk_sched_kill_seen
   );
 
   // Every reader of the kill bus takes whole_job only with valid
-  assign kill_valid     = kill_bus.valid;
+  always_ff @(posedge clk) valid_late <= kill_bus.valid;
+
   assign kill_tag       = kill_bus.tag;
   assign kill_whole_job = kill_bus.valid && kill_bus.whole_job;
   assign kill_last_seq  = kill_bus.last_seq;
