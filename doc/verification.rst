@@ -241,7 +241,7 @@ software reads it from its result ring.
    * - Read error naming the failing bin
      - top_ax_axi_error
    * - Submission refusals with PSLVERR
-     - top_ax_submit_refusals, top_rx_submit_refusals
+     - top_ax_submit_refusals, top_rx_submit_refusals, top_ax_snapshot_length, top_rx_source_reserved
    * - Code set and slot kept while a queued job names them
      - top_ax_rewrite_while_queued, top_rx_rewrite_while_queued
    * - Joined 22 ms capture and a job on it
@@ -533,7 +533,8 @@ which integrates twice as many periods, takes 344,142 cycles.
 ==========
 
 Thirty one-line faults are drawn across the unit folders by
-``scripts/draw_mutants.py``, half of them on control lines. The draw uses
+``scripts/draw_mutants.py``, half of them on control lines, and eight more
+in the scheduler and register folders (section 6.4). The draw uses
 ``shuf`` with a fixed random source, so it can be repeated, and each site
 takes its fault from a fixed list of operators. The table
 ``dv/mutants/mutants.tsv`` holds each row's id, file, line, old text, new
@@ -625,6 +626,58 @@ only to drop the beats of killed work, so a job without an abort passes
 marked killed and are dropped, and ``top_rx_isolation_abort`` stops on its
 cycle watchdog with five jobs outstanding. ``top_ax_sched_mix`` also kills
 it.
+
+6.4 Scheduler and register rows
+-------------------------------
+
+The scheduler and register folders had no rows after their rewrite (slot
+numbers in the tag, the early turn of the deficit round robin and the
+parked records in ``sbk_regs_park.sv``). A third draw,
+``--add --count 8 --unit sched --unit regs``, added C20 to C23 and O18 to
+O21. The two folders hold 614 of the 2,158 lines that the draw can mutate,
+so a draw of thirty across every unit would have given them 8.5 rows, and
+the even count below that was taken. The rows were committed before they
+were run. Their checks are given in the following table.
+
+.. table:: Scheduler and register rows
+
+   ===== ================================== =============================== ============================
+   Row   Line                               Fault                           Check
+   ===== ================================== =============================== ============================
+   C20   rtl/sched/sbk_sched.sv:703         Credits of a context with       ``top_ax_sched_shares``
+                                            work cleared
+   C21   rtl/sched/sbk_sched_check.sv:203   Rate span loaded on every       ``top_ax_sched_mix``
+                                            step but its own
+   C22   rtl/sched/sbk_sched.sv:748         Kill ``whole_job`` reset to 1   ``formal/mutants/C22.eqy``
+   C23   rtl/regs/sbk_regs.sv:679           Abort left pending once taken   ``top_ax_isolation_abort``
+   O18   rtl/sched/sbk_sched_job.sv:421     Job timer never started         ``top_ax_sched_timeout``
+   O19   rtl/regs/sbk_regs_counters.sv:69   Record sums restarted at        ``top_rx_regs_rings``
+                                            every ring write
+   O20   rtl/sched/sbk_sched_job.sv:538     No draining after a kill        ``top_ax_timeout_cases``
+   O21   rtl/sched/sbk_sched_check.sv:372   Receiver source 3 accepted      ``top_rx_source_reserved``
+   ===== ================================== =============================== ============================
+
+C21 leaves the rate span of the previous descriptor in the snapshot length
+check, so a job that follows a longer one is refused. The new test
+``top_ax_snapshot_length`` submits long and short jobs in turn with exact
+lengths and with one sample less, and kills it as well. O21 accepts the
+reserved source 3, which names no slot. ``top_rx_source_reserved`` expects
+``BAD_SOURCE`` for it from a context that owns both slots, then runs the
+same job from slot 0. C23 keeps the aborted context's abort pending, so
+the next submission to that context waits for ever, and the APB cycle
+watchdog of ``top_ax_isolation_abort`` stops the test. O20 lets an abort
+near a timeout end the job as ABORTED where the timeout came first, which
+``top_ax_timeout_cases`` reports.
+
+C22 changes only a reset value. The kill bus is valid for one cycle, and
+every reader (the scheduler itself, ingest, wipe and the peak unit) takes
+``whole_job`` only with ``valid``, which resets to 0, while ``whole_job``
+is loaded again in the first cycle after reset. The proof top
+``formal/mutants/C22_kill_seen.sv`` holds the receiver build's scheduler
+and gives ``whole_job`` out under ``valid``, so the proof relies on that
+reading rule of the kill bus, which the readers were checked by hand to
+follow. The job engines, the descriptor check and the queue RAM hold no
+changed line and are kept as the same black boxes on both sides.
 
 7. Formal Proofs
 ================
