@@ -1399,3 +1399,91 @@
       if (matched_records(c) != c + 1) `SBK_ERROR(("end_behind_record: ctx %0d records differ from the model", c));
     checks++;
   endtask
+
+  // ===========================================================================
+  // Reserved snapshot source
+  // ===========================================================================
+
+  // Source 3 names no receiver slot, so it is refused with BAD_SOURCE even
+  // when the context owns both slots. The same job from slot 0 then runs,
+  // and its record matches the model.
+  task automatic test_source_reserved();
+    sbk_job_cfg      good;
+    sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
+    longint unsigned first[2];
+    int              ctx;
+
+    if (offload) $fatal(1, "source_reserved runs in the receiver build");
+    ctx    = $urandom_range(CTX - 1, 0);
+    good   = l5_dual_cfg(4, LOG2_W_MIN, 2, 0.0);
+    signal = l5_signal(good, 0, default_cn0());
+    load_l5();
+    env.fe.source = signal;
+    env.wait_linked(100000);
+    env.capture_slot(ctx, 0, 1'b0, first[0]);
+    env.capture_slot(ctx, 1, 1'b0, first[1]);
+
+    // refused with both slots owned
+    good.start = 20'($urandom_range(16, 1));
+    job = receiver_job("source_reserved", ctx, good, signal, 0, 0, first[0]);
+    job.truth.valid = 1'b0;
+    cfg = good.copy();
+    cfg.source = 2'd3;
+    refuse(ctx, cfg, SUBMIT_BAD_SOURCE);
+
+    // the context is not held up by the refusal
+    env.submit_job(job);
+    env.wait_records(1);
+    if (matched_records(ctx) != 1) `SBK_ERROR(("source_reserved: ctx %0d record differs from the model", ctx));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Snapshot length after an unlike descriptor
+  // ===========================================================================
+
+  // Long and short jobs are submitted in turn to one context, each with a
+  // snapshot of exactly the length it needs, which is accepted, and each
+  // again with one sample less, which is refused with BAD_SOURCE. A check
+  // that used the length needed by the previous descriptor fails both ways.
+  task automatic test_snapshot_length();
+    sbk_job_cfg cfg;
+    sbk_job     jobs[2];
+    sbk_signal  signal;
+    int         ks[2];
+    int         ctx;
+
+    if (!offload) $fatal(1, "snapshot_length runs in the offload build");
+    load_l5();
+    ctx = $urandom_range(CTX - 1, 0);
+    ks  = '{$urandom_range(10, 8), $urandom_range(2, 1)};
+
+    // exact lengths accepted
+    foreach (ks[i]) begin
+      cfg = l5_dual_cfg(ks[i], LOG2_W_MIN, 2, 0.0);
+      cfg.start = 20'($urandom_range(16, 1));
+      signal = l5_signal(cfg, 0, default_cn0());
+      signal.place_boundary(real'(cfg.start), $urandom_range(99, 0));
+      jobs[i] = env.new_job($sformatf("snapshot_length_k%0d", ks[i]), ctx, cfg);
+      env.offload_snapshot(jobs[i], signal, 0);
+      jobs[i].truth.valid = 1'b0;
+      if (jobs[i].cfg.length != 20'(jobs[i].cfg.snapshot_needed()))
+        `SBK_ERROR(("snapshot_length: K %0d snapshot of %0d samples, %0d needed", ks[i],
+                    jobs[i].cfg.length, jobs[i].cfg.snapshot_needed()));
+      env.submit_job(jobs[i]);
+    end
+
+    // one sample short refused, long after short and short after long
+    for (int n = 0; n < 2; n++) begin
+      cfg = jobs[n].cfg.copy();
+      cfg.length = cfg.length - 20'd1;
+      refuse(ctx, cfg, SUBMIT_BAD_SOURCE);
+    end
+
+    env.wait_records(2);
+    if (matched_records(ctx) != 2)
+      `SBK_ERROR(("snapshot_length: %0d of 2 records of ctx %0d match the model", matched_records(ctx), ctx));
+    checks++;
+  endtask
