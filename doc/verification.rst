@@ -264,7 +264,7 @@ software reads it from its result ring.
    * - Abort while the combiner buffer fills, queued jobs flushed, another context's job completes
      - top_ax_abort_combiner, top_ax_sched_abort, top_ax_sched_ring_full
    * - Use case 3: 4:2:1:1 shares in every 64-slot window
-     - top_ax_sched_shares (one job each), top_ax_share (queues kept full)
+     - top_ax_sched_shares (one job each), top_ax_share (queues kept full), top_ax_share_rotated (weights 1:1:2:4)
    * - Use case 3: priority job started within one slot during a speculative bin
      - top_ax_sched_priority, top_ax_priority
    * - Use case 3: isolation under abort, timeout, read error and retries, other contexts equal to solo runs
