@@ -84,7 +84,11 @@ The following work in this release and are checked by the tests named in
   bit, partitions of code sets, snapshot slots and the AXI window, and a
   timeout. Slots are shared by strict priority and deficit round robin, a
   priority job preempts a speculative bin, and abort, flush, timeout and
-  read errors end one context's job only.
+  read errors end one context's job only. While the turn's holder waits at
+  a job boundary, a context of weight 1 may take its next turn early.
+- Slots numbered per context, carried in every tag. A kill names the
+  numbers it cuts, so the peak unit drops every late result of killed work
+  and keeps every live one, whatever the order and spacing of the kills.
 - APB4 register map with identification, global control and status,
   per-context setup, submission with its status, abort, and per-context
   counters of records, slots, committed bins, hypotheses and accesses.
@@ -106,15 +110,17 @@ contracts in `doc/units.rst`.
 
 Each figure names the make target that measured it. `make acceptance`
 figures were measured by the named test alone
-(`make SBK_ACCEPTANCE=1 test-NAME`). The cold-start trials and the
-model-only statistics (`stats_*`) were measured before the last timing and
-review fixes were merged, and the other acceptance figures on this
-revision.
+(`make SBK_ACCEPTANCE=1 test-NAME`). The `make acceptance` and `make pnr`
+figures were measured on earlier revisions, before the slot numbers and
+the early turn, the `make synth` figures on this revision before its last
+two scheduler changes, and the other figures on this revision.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
-| Per-landing tests, formal proofs included | `make test` | 154 passed, 0 failed | all pass |
+| Per-landing tests | `make test` | @TESTS@ | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
+| Bin interval, offload, full size, dual E5a (20-chip data, 100-chip pilot), K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval_e5a_dual`) | 262,195 cycles, of which 16,345 the combiner's hold (16,384 calculated) | none stated |
+| Bin interval, the same for pilot E5a, K = 20 | `make acceptance` (`top_ax_bin_interval_e5a_pilot`) | 344,142 cycles, of which 16,462 the combiner's hold (16,384 calculated) | none stated |
 | Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,233,321 cycles | pass |
 | Bin interval at the layout size, K = 10 | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | 35,000 cycles (the full-size target scaled by N) |
 | Combiner cycles per phase, dual L5, K = 10 | `make test` (`comb_rate_s4`) | 10.00 | 12 |
@@ -128,11 +134,21 @@ revision.
 | Use case 4, cold start at 38 dB-Hz over the full code space, 21 bins of 500 Hz, K = 1, B = 20, both channels, full size, engine, records bit-exact | `make acceptance` (`top_ax_cold_start_engine`) | 4 of 4 found, 10,555,525 core cycles per trial | 95 % found |
 | Use case 4, the same trials on the model over 100 seeds | `make acceptance` (`top_ax_cold_start_model`) | 100 of 100 found | 95 % found |
 | Use case 3, four backlogged contexts at 4:2:1:1, slots per context in every 64-slot window | `make test` (`top_ax_share`, `top_ax_share_hold`, `top_ax_sched_shares`) | within one slot of the share | within one slot |
+| Use case 3, the same with the weights 1:1:2:4 in context order | `make test` (`top_ax_share_rotated`) | within one slot of the share | within one slot |
 | Use case 3, priority job's first slot after its submission | `make test` (`top_ax_priority`, `top_ax_priority_offsets`, `top_ax_sched_priority`) | within one slot | within one slot |
+| Priority kill of a speculative bin 0 to 200 cycles after a discard, with a second discard during the rerun, records bit-exact | `make test` (`top_ax_kill_offsets*`: 0 to 24 every cycle, 32 to 200 every 8), `make acceptance` (`top_ax_kill_offsets_sweep_*`: every cycle) | pass | pass |
+| Idle FFT cycles per job boundary, offload, layout size, 12-bin pilot jobs, K = 1 | `make test` (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four`) | 1,190 with one context; 730 with four at 4:2:1:1 (1,150 before early turns) | none stated |
+| Control outputs known from the end of reset, design started from X in four states, a job to its record | `make test` (`top_ax_four_state`, `top_rx_four_state`) | pass | all known |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
-| Mutants: 30 one-line RTL faults | `make mutants` | 24 killed, 4 proved equivalent, 2 waived | none survives, at most 2 waived |
-| Formal proofs: sample FIFO, peak-list insertion, AXI reader slots (full), beat order (bounded, 28 cycles), scheduler job engine end and issue (bounded, 24 cycles) | `make test` (`formal_*`) | all pass | all pass |
-| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +139 ps and -27.5 ps (72 endpoints), offload +43 ps and +2.9 ps; see `doc/implementation.rst` | 600 MHz |
+| Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | @MUTANTS@ | none survives, at most 2 waived |
+| Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, peak-unit kill filter of one context (unbounded); AXI beat order (bounded, 28 cycles); job engine end, issue, commit order and stop bound (bounded, 24 cycles); kill filter of four contexts (bounded, 12 cycles) | `make formal` | @FORMAL@ | all pass |
+| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | @COVERAGE@ | 90 % lines, 90 % branches, every point hit |
+| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +87 ps and -36.2 ps (6 endpoints), offload +96 ps and -1.8 ps (2 endpoints); see `doc/implementation.rst` section 4 | 600 MHz |
+| Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
+| Park registers of the rings | `make synth` | 2,948 registers, 1,563 um2 (receiver), 1,565 um2 (offload) | none stated |
+| Layout at the layout size (N = 4,096, W = 256), 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), WC and BC corners | `make pnr` | every net routed, 0 router DRC violations, worst setup +154.9 ps (wipe, WC), worst hold +12.1 ps (receiver registers, BC); see `doc/implementation.rst` section 5 | 600 MHz, no violation |
+| The same 8 routed netlists against their RTL | `make pnr` (`pnr-eq`) | all equal | equal |
+| Whole-build netlists at the layout size from X: reset, outputs known, global registers read back | `make pnr-sim-ax`, `make pnr-sim-rx` | pass | pass |
 
 ## Running the Checks
 
@@ -142,10 +158,14 @@ CI runs
 make lint elab test formal coverage mutants
 ```
 
-`make test` prints one line per test and ends with `N passed, M failed`.
-`make acceptance` adds the full-size jobs and the statistical runs, and
-`make synth` synthesizes both builds at the full size. On an otherwise idle
-8-core machine the whole CI run took about nine minutes. The tools
+`make test` and `make formal` print one line per test or proof and end
+with `N passed, M failed`. `make coverage` runs every simulation test again
+under Verilator and compares the coverage tool's summary with the targets.
+`make acceptance` adds the full-size jobs and the statistical runs,
+`make synth` synthesizes both builds at the full size and times their hold
+at the fast corner, and `make pnr` lays out the units at the layout size,
+checks the routed netlists for equivalence and runs the netlist tests. On
+an 8-core machine the whole CI run took @CITIME@. The tools
 that run each step, their versions and their commands are in
 `tools/README.rst`. The test organisation and the known-failing convention
 are described in `doc/verification.rst`.
@@ -163,17 +183,17 @@ Simulation uses the project's own behavioural models of the macros in
 
 | Item | Reason |
 |------|--------|
-| Timing at 600 MHz | `make synth` meets the clock by the layout estimate in both builds (+139 ps receiver, +43 ps offload) and in the offload build's netlist. The receiver netlist misses by 27.5 ps on 72 endpoints, in the float normalizing stage of three of the combiner's squaring lanes (`length_q` to `stat`), whose best run gave +36.6 ps. Synthesis aims at 90 % of the period, because it spends any spare time on area (`doc/implementation.rst`, sections 3 and 4.5) |
-| Hold, fast corner, layout, equivalence of the whole design | Not run. The layout size is still far above the size that places and routes whole |
-| `make coverage` not re-run | The last figures (99.5 % lines, 97.8 % branches, nine cover points never hit) predate the data, exhaustive and full-code-space modes, the scheduler's job engines and the register unit with its rings. The target is not part of CI, because its Verilator builds take 10 to 40 minutes |
-| Pilot and dual recovery checks can miss on noise | An alignment one chip away from the injected one can win at the test's C/N0. The analysed case (`top_ax_e5a_pilot`, seed 24, under an earlier random stream of the testbench) swapped alignments 53 and 77 with a probability of 1.3e-4 for that job (`dv/tb/README.rst`). With the current stream the test passes |
-| Combiner phase rate on E5a codes | Dual mode at K = 10 and pilot mode at K = 20 on 100-chip codes take 20 cycles a phase, so at W = 2,048 each bin holds the FFT for about 16,384 cycles, a figure calculated from `doc/units.rst` section 5.2 and not measured |
+| Timing at 600 MHz | `make synth` meets the clock by the layout estimate in both builds (+87 ps receiver, +96 ps offload). The netlist, before buffering and sizing, misses by 36.2 ps on six endpoints of the receiver build (five in the spectrum multiplier `sbk_xmul_product`, one at -0.1 ps in a full-code-space lane) and by 1.8 ps on two endpoints of the offload build (a full-code-space lane). The run before the last merges met the clock in both netlists (+5.2 ps, +43.7 ps), and no RTL change has been made for the new misses. The figures were taken before the last two scheduler changes. Synthesis aims at 90 % of the period (`doc/implementation.rst`, sections 3 and 4.5) |
+| Hold before layout | On the full-size netlists with ideal clocks, 1,900 (receiver) and 2,150 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
+| Units not laid out | The FFT, the sequencer and the combiner are 155,938, 60,226 and 443,368 cells at the layout size, far above the 40,000 that a unit layout takes here, and no reduced size is defined for them. There is no top-level layout, so the wires between units are untimed |
+| Equivalence settings | Seven of the eight routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
+| No job run on a netlist | The top-level testbench's monitors need the buses between units, which the netlist does not keep, and a netlist runs at about 61 cycles a second |
+@COVISSUE@| Pilot and dual recovery checks can miss on noise | An alignment one chip away from the injected one can win at the test's C/N0. The analysed case (`top_ax_e5a_pilot`, seed 24, under an earlier random stream of the testbench) swapped alignments 53 and 77 with a probability of 1.3e-4 for that job (`dv/tb/README.rst`). With the current stream the test passes |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
-| Scheduler turn at a job boundary | A context keeps its turn while its next slot waits for its last bins to commit, so the datapath idles then. The cost was not measured |
-| Filter-clearing kill after a discard | A priority kill's clearing kill replaces a discard's filter before the discarded bin's re-run has produced a result. This is safe because a result already under way reaches the peak unit within about 12 cycles, which no case was found to exceed, but the margin has not been proved |
-| Ring park registers | The per-context registers that hold a record while its ring is full (about 2,800 flops) have not been synthesized or covered |
-| `ring_tail_rewrite` timing | The test assumes its RING_TAIL write lands before the record arrives. The APB driver is shared with the ring reader, so another seed can move the write a few cycles later, where the test still passes but no longer exercises the case |
+| Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). No directed test places an abort or a priority job while an early turn is outstanding |
+| Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill from 36 cycles before to 4 after the discard. An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
+| Kill filter proof | The proof of one context is unbounded but its slot model stamps no number in the first cycle of a discard's fence, which the scheduler can do, and the four-context task is bounded at 12 cycles (`doc/verification.rst` section 7.3) |
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
-| Proof depth | The scheduler queue's order and depth are asserted in simulation but not proved. The job engine is proved to 24 cycles and the AXI reader's beat order to 28 |
-| Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system |
-| Tests run in two-state simulation | The per-landing tests start from a random two-state state. Four-state runs of six top-level tests passed, but are not part of CI |
+| Proof depth | The job engine's end, issue, commit-order and stop-bound proofs are bounded at 24 cycles and the AXI reader's beat order at 28, because induction needs invariants not yet written. The register rings (job order, each entry written and freed once) and the receiver's snapshot-slot owners are asserted in simulation only |
+| Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system. The unit layouts take the top-level port shares on unit ports |
+| Four-state coverage | The per-landing tests start from a random two-state state. Two top-level tests, one per build, start from X in four states and cover one reset and one dual job at the layout size |
