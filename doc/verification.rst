@@ -597,19 +597,28 @@ run.
 6.3 Results
 -----------
 
-Every row is decided. The outcome of each kind of check is given in the
-following table.
+The last run of ``make mutants`` took all 38 rows, eight at a time
+(``MUTANT_JOBS=8``) and with ``TEST_TIMEOUT=5400``, because the machine was
+shared with other work. It decided 37 rows in 27 minutes. The proof of
+C22 was still running when the run was stopped after 39 minutes, so the
+run gave no summary and does not pass. The
+outcome of each kind of check is given in the following table.
 
 .. table:: Mutant outcomes
 
    ============ ===== ==========================================================
    Outcome      Rows  Ids
    ============ ===== ==========================================================
-   Killed       24    C01 to C03, C05, C07 to C09, C11, C14 to C19, O02, O05,
-                      O06, O08, O12 to O17
+   Killed       31    C01 to C03, C05, C07 to C09, C11, C14 to C21, C23, O02,
+                      O05, O06, O08, O12 to O21
    Equivalent   4     O01, O04, O07 and O11, each by ``formal/mutants/ID.eqy``
+   Undecided    1     C22, proof of ``formal/mutants/C22.eqy`` not finished
    Waived       2     C04 and O03, with the reasons given in the table
    ============ ===== ==========================================================
+
+Before that run, C19 and O08 were moved to lines 437 and 191 of
+``rtl/peak/sbk_peak.sv``, where their unchanged text stands since slot
+numbers were added to the peak unit.
 
 The first run left ten survivors. O15 was resolved by the new test
 ``fft_saturate_layout_s8``, O01, O04, O07 and O11 by equivalence runs, and
@@ -678,6 +687,16 @@ and gives ``whole_job`` out under ``valid``, so the proof relies on that
 reading rule of the kill bus, which the readers were checked by hand to
 follow. The job engines, the descriptor check and the queue RAM hold no
 changed line and are kept as the same black boxes on both sides.
+
+The proof splits into 513 partitions. Both partitions that read the
+changed register (``kill_whole_job`` and ``valid_late``) were proved, and
+so were 510 others, but the partition of ``submit.code_busy``, which
+holds none of the kill logic, stayed in the solver's first base case. A
+separate run of the same proof stopped at its 50-minute limit with that
+partition open for 22 minutes, and the run of ``make mutants`` was
+stopped with it open for 14 minutes. C22 is therefore undecided. A time
+limit on the ``sat`` strategy with a second strategy for that partition
+has not been tried.
 
 7. Formal Proofs
 ================
