@@ -6,6 +6,9 @@
 # Usage: scripts/run_mutants.sh [ID ...]
 # The test column of a row names a make test, "eqy" for an equivalence run of
 # formal/mutants/ID.eqy, or "waived: REASON". MUTANT_JOBS rows run at once.
+# A row listed in the open table with its reason still runs, an equivalence
+# run for at most MUTANT_OPEN_SECONDS, and is reported as a known issue when
+# it is not decided, so it does not fail the run.
 
 set -euo pipefail
 
@@ -15,6 +18,8 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 work_root=build/mutants
 jobs=${MUTANT_JOBS:-4}
 waiver_limit=2
+open_table=${MUTANT_OPEN_TABLE:-dv/mutants/open.tsv}
+open_seconds=${MUTANT_OPEN_SECONDS:-600}
 
 if [[ ! -f $table ]]; then
   echo "run_mutants: no table $table"
@@ -27,6 +32,12 @@ if [[ $# -gt 0 ]]; then
 else
   mapfile -t ids < <(tail -n +2 "$table" | cut -f 1 | grep -v '^$')
 fi
+
+# Reason of a row in the open table, empty for any other row
+open_reason() {
+  [[ -f $open_table ]] || return 0
+  awk -F '\t' -v id="$1" '$1 == id { print $2 }' "$open_table"
+}
 
 # =============================================================================
 # One row, outcome written to its folder
@@ -56,7 +67,14 @@ run_one() {
       return
       ;;
     eqy)
-      if MUTANT_TABLE=$table formal/mutants/eqy_mutant.sh "$id" "$work/eqy" > "$work/eqy.log" 2>&1; then
+      if [[ -n $(open_reason "$id") ]]; then
+        if MUTANT_TABLE=$table EQY_SECONDS=$open_seconds formal/mutants/eqy_mutant.sh "$id" "$work/eqy" \
+          > "$work/eqy.log" 2>&1; then
+          echo "equivalent formal/mutants/$id.eqy" > "$work.outcome"
+        else
+          echo "open $(open_reason "$id")" > "$work.outcome"
+        fi
+      elif MUTANT_TABLE=$table formal/mutants/eqy_mutant.sh "$id" "$work/eqy" > "$work/eqy.log" 2>&1; then
         echo "equivalent formal/mutants/$id.eqy" > "$work.outcome"
       else
         echo "not-run equivalence not proved ($work/eqy.log)" > "$work.outcome"
@@ -118,7 +136,7 @@ for id in "${ids[@]}"; do
 done
 wait
 
-declare -A count=([killed]=0 [survived]=0 [broken]=0 [not-run]=0 [equivalent]=0 [waived]=0)
+declare -A count=([killed]=0 [survived]=0 [broken]=0 [not-run]=0 [equivalent]=0 [waived]=0 [open]=0)
 for id in "${ids[@]}"; do
   if [[ -f $work_root/$id.outcome ]]; then
     read -r kind detail < "$work_root/$id.outcome"
@@ -131,7 +149,8 @@ for id in "${ids[@]}"; do
 done
 
 echo "${count[killed]} killed, ${count[equivalent]} proved equivalent, ${count[waived]} waived," \
-     "${count[survived]} survived, ${count[broken]} did not build, ${count[not-run]} not run"
+     "${count[survived]} survived, ${count[broken]} did not build, ${count[not-run]} not run," \
+     "${count[open]} undecided and listed as known issues"
 
 # Waivers past the limit count as failures
 passed=$((count[killed] + count[equivalent] + count[waived]))

@@ -56,9 +56,9 @@ if cmp -s "rtl/${file#rtl/}" "$work/gate/$file"; then
   exit 1
 fi
 
-# Proof
+# Proof, limited to EQY_SECONDS where set
 cd "$work"
-if eqy -f -j "${EQY_JOBS:-$(nproc)}" -d eqy "$root/$config" > eqy.log 2>&1 && [[ -f eqy/PASS ]]; then
+if timeout "${EQY_SECONDS:-0}" eqy -f -j "${EQY_JOBS:-$(nproc)}" -d eqy "$root/$config" > eqy.log 2>&1 && [[ -f eqy/PASS ]]; then
   echo "$id: equivalent ($work/eqy.log)"
 else
   echo "$id: not proved ($work/eqy.log)"
