@@ -662,11 +662,11 @@ were run. Their checks are given in the following table.
    ===== ================================== =============================== ============================
    Row   Line                               Fault                           Check
    ===== ================================== =============================== ============================
-   C20   rtl/sched/sbk_sched.sv:703         Credits of a context with       ``top_ax_sched_shares``
+   C20   rtl/sched/sbk_sched.sv:712         Credits of a context with       ``top_ax_sched_shares``
                                             work cleared
    C21   rtl/sched/sbk_sched_check.sv:203   Rate span loaded on every       ``top_ax_sched_mix``
                                             step but its own
-   C22   rtl/sched/sbk_sched.sv:748         Kill ``whole_job`` reset to 1   ``formal/mutants/C22.eqy``
+   C22   rtl/sched/sbk_sched.sv:757         Kill ``whole_job`` reset to 1   ``formal/mutants/C22.eqy``
    C23   rtl/regs/sbk_regs.sv:679           Abort left pending once taken   ``top_ax_isolation_abort``
    O18   rtl/sched/sbk_sched_job.sv:421     Job timer never started         ``top_ax_sched_timeout``
    O19   rtl/regs/sbk_regs_counters.sv:69   Record sums restarted at        ``top_rx_regs_rings``
@@ -703,7 +703,9 @@ so were 510 others, but the partition of ``submit.code_busy``, which
 holds none of the kill logic, stayed in the solver's first base case. A
 separate run of the same proof stopped at its 50-minute limit with that
 partition open for 22 minutes, and the run of ``make mutants`` was
-stopped with it open for 14 minutes. C22 is therefore undecided. A time
+stopped with it open for 14 minutes. C22 is therefore undecided. It is
+listed in ``dv/mutants/open.tsv``, so ``make mutants`` still runs its proof
+for 600 s and reports it as a known issue when it stays undecided. A time
 limit on the ``sat`` strategy with a second strategy for that partition
 has not been tried.
 
