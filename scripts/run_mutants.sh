@@ -16,7 +16,7 @@ cd "$(dirname "$0")/.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 work_root=build/mutants
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 waiver_limit=2
 open_table=${MUTANT_OPEN_TABLE:-dv/mutants/open.tsv}
 open_seconds=${MUTANT_OPEN_SECONDS:-600}

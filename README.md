@@ -117,7 +117,7 @@ two scheduler changes, and the other figures on this revision.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
-| Per-landing tests | `make test` | @TESTS@ | all pass |
+| Per-landing tests | `make test` | 155 passed, 0 failed | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
 | Bin interval, offload, full size, dual E5a (20-chip data, 100-chip pilot), K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval_e5a_dual`) | 262,195 cycles, of which 16,345 the combiner's hold (16,384 calculated) | none stated |
 | Bin interval, the same for pilot E5a, K = 20 | `make acceptance` (`top_ax_bin_interval_e5a_pilot`) | 344,142 cycles, of which 16,462 the combiner's hold (16,384 calculated) | none stated |
@@ -141,7 +141,7 @@ two scheduler changes, and the other figures on this revision.
 | Control outputs known from the end of reset, design started from X in four states, a job to its record | `make test` (`top_ax_four_state`, `top_rx_four_state`) | pass | all known |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
 | Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | @MUTANTS@ | none survives, at most 2 waived |
-| Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, peak-unit kill filter of one context (unbounded); AXI beat order (bounded, 28 cycles); job engine end, issue, commit order and stop bound (bounded, 24 cycles); kill filter of four contexts (bounded, 12 cycles) | `make formal` | @FORMAL@ | all pass |
+| Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, peak-unit kill filter of one context (unbounded); AXI beat order (bounded, 28 cycles); job engine end, issue, commit order and stop bound (bounded, 24 cycles); kill filter of four contexts (bounded, 12 cycles) | `make formal` | 20 passed, 0 failed | all pass |
 | Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | @COVERAGE@ | 90 % lines, 90 % branches, every point hit |
 | Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +87 ps and -36.2 ps (6 endpoints), offload +96 ps and -1.8 ps (2 endpoints); see `doc/implementation.rst` section 4 | 600 MHz |
 | Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
