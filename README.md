@@ -193,6 +193,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). No directed test places an abort or a priority job while an early turn is outstanding |
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill from 36 cycles before to 4 after the discard. An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
 | Kill filter proof | The proof of one context is unbounded but its slot model stamps no number in the first cycle of a discard's fence, which the scheduler can do, and the four-context task is bounded at 12 cycles (`doc/verification.rst` section 7.3) |
+| Mutant C22 undecided | The equivalence proof of C22 (the reset value of the kill's `whole_job`) proves both partitions that read the changed register, but one partition without kill logic (the queue's `code_busy`) stays undecided. It is listed in `dv/mutants/open.tsv`, and `make mutants` runs its proof for 600 s and reports it as a known issue |
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
 | Proof depth | The job engine's end, issue, commit-order and stop-bound proofs are bounded at 24 cycles and the AXI reader's beat order at 28, because induction needs invariants not yet written. The register rings (job order, each entry written and freed once) and the receiver's snapshot-slot owners are asserted in simulation only |
 | Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system. The unit layouts take the top-level port shares on unit ports |
