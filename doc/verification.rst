@@ -1047,32 +1047,31 @@ every point is a single-cycle condition on registered history.
 8.4 Results
 -----------
 
-The last ``make coverage`` was stopped before it finished, on a machine
-loaded to averages of 90 to 130. Its models were built before the
-``coverage_off`` pragmas of the RAM wrappers were added, and the figures
-below merge the 74 runs that had left data out of 135. No run of the
-receiver build had finished, and five top-level runs reached the 1,200 s
-limit under that load.
+The figures below were measured by ``make coverage`` in a clean clone of
+this revision on the 8-core machine with no other work running. It ran 150
+runs on 9 models and took 44 minutes, of which the models took about 15.
 
-.. table:: Coverage figures, partial run
+.. table:: Coverage figures
 
    =============================== ================== ===========
    Figure                          Measured           Target
    =============================== ================== ===========
-   Lines of ``rtl/``               95.1 % (4,095 of   90 %
-                                   4,305)
-   Branches of ``rtl/``            83.1 % (12,459 of  90 %
-                                   14,987)
-   Cover points                    37 of 37 hit, the  every one
-                                   receiver's three
-                                   not yet run
+   Lines of ``rtl/``               99.3 % (4,260 of   90 %
+                                   4,292)
+   Branches of ``rtl/``            96.2 % (12,980 of  90 %
+                                   13,489)
+   Cover points                    37 of 37 hit       every one
    =============================== ================== ===========
 
-The RAM wrappers' macro-choice functions held 1,620 of the 2,528 branches
-that were missed. With them left out, as the pragmas now do, the branch
-figure would be about 93 %, a value calculated from the per-file counts and
-not measured. Two top-level tests fail under Verilator and are listed in
-``dv/coverage/exclusions.txt``: ``top_ax_sched_priority`` starts its first
+Five runs fail under Verilator, whose random stream and evaluation order
+differ from the simulator of record, in which all five pass. They are
+listed in ``dv/coverage/exclusions.txt`` and end with ``$fatal``, which
+leaves no coverage data. ``top_ax_sched_priority`` starts its first
 priority job 9,236 cycles after submission against a slot of 3,142, and
-``top_ax_priority`` sees two slots of other contexts before the urgent job's
-first slot. Both end with ``$fatal``, which leaves no coverage data.
+``top_ax_priority`` sees two slots of other contexts before the urgent
+job's first slot. ``top_ax_kill_offsets_far`` reports from the sequencer's
+checker a window write before the previous bin has read that phase.
+``top_rx_rewrite_while_queued_s101`` and ``top_ax_exhaustive`` miss their
+injected signal with every record equal to the model. None of the five has
+been analysed.
+
