@@ -1049,7 +1049,7 @@ every point is a single-cycle condition on registered history.
 
 The figures below were measured by ``make coverage`` in a clean clone of
 this revision on the 8-core machine with no other work running. It ran 150
-runs on 9 models and took 44 minutes, of which the models took about 15.
+runs on 11 models and took 44 minutes, of which the models took about 15.
 
 .. table:: Coverage figures
 
