@@ -46,7 +46,7 @@ open_reason() {
 run_one() {
   local id=$1
   local work=$work_root/$id
-  local row file line old new test outcome
+  local row file line old new test outcome reason limit
   rm -rf "$work"
   mkdir -p "$work"
 
@@ -67,15 +67,17 @@ run_one() {
       return
       ;;
     eqy)
-      if [[ -n $(open_reason "$id") ]]; then
-        if MUTANT_TABLE=$table EQY_SECONDS=$open_seconds formal/mutants/eqy_mutant.sh "$id" "$work/eqy" \
-          > "$work/eqy.log" 2>&1; then
-          echo "equivalent formal/mutants/$id.eqy" > "$work.outcome"
-        else
-          echo "open $(open_reason "$id")" > "$work.outcome"
-        fi
-      elif MUTANT_TABLE=$table formal/mutants/eqy_mutant.sh "$id" "$work/eqy" > "$work/eqy.log" 2>&1; then
+      # An open row's proof is limited in time, every other one runs to its end
+      reason=$(open_reason "$id")
+      limit=0
+      if [[ -n $reason ]]; then
+        limit=$open_seconds
+      fi
+      if MUTANT_TABLE=$table EQY_SECONDS=$limit \
+        formal/mutants/eqy_mutant.sh "$id" "$work/eqy" > "$work/eqy.log" 2>&1; then
         echo "equivalent formal/mutants/$id.eqy" > "$work.outcome"
+      elif [[ -n $reason ]]; then
+        echo "open $reason" > "$work.outcome"
       else
         echo "not-run equivalence not proved ($work/eqy.log)" > "$work.outcome"
       fi
