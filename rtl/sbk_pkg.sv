@@ -9,8 +9,13 @@ package sbk_pkg;
   // ===========================================================================
 
   // SBK_LAYOUT_SIZE selects the reduced size that the layout flow runs at.
+  // SBK_LAYOUT_LOG2_N shrinks the FFT further for a unit laid out alone.
 `ifdef SBK_LAYOUT_SIZE
+`ifdef SBK_LAYOUT_LOG2_N
+  localparam int LOG2_N          = `SBK_LAYOUT_LOG2_N;
+`else
   localparam int LOG2_N          = 12;
+`endif
   localparam int LOG2_W_MAX      = 8;
 `else
   localparam int LOG2_N          = 15;
