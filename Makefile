@@ -204,11 +204,19 @@ $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 # Every layout is one unit at the layout size, synthesized alone with its
 # interface ports flattened, then placed and routed by the OpenROAD flow
 # with pnr/config.mk and syn/sbk.sdc. The data path units are the same RTL
-# in both builds and are laid out once. fft, xmul and comb stay above
-# 40,000 cells at the layout size, so pnr leaves them out.
+# in both builds and are laid out once. The FFT runs at 16 points, where it
+# falls below 40,000 cells. The spectrum multiplier and the combiner have
+# no such size, so their parts are laid out one by one. The two combiner
+# stages stay above 40,000 cells, so pnr leaves them and the whole units
+# out.
 PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
-                    rx-sched ax-sched rx-regs ax-regs
-LARGE_LAYOUTS    := fft xmul comb
+                    rx-sched ax-sched rx-regs ax-regs \
+                    fft \
+                    xmul-feed xmul-spectrum xmul-code xmul-sequencer \
+                    xmul-queue xmul-window xmul-interlock \
+                    comb-control comb-full comb-operands comb-order \
+                    comb-noise comb-planes
+LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2
 LAYOUTS          := $(PNR_LAYOUTS) $(LARGE_LAYOUTS)
 ax-ingest.top    := sbk_ingest_ax
 ax-ingest.files  := rtl/sbk_ax.f
@@ -218,6 +226,7 @@ rx-ingest.resets := rst_n fe_rst_n
 rx-ingest.crossing := yes
 wipe.top         := sbk_wipe
 fft.top          := sbk_fft
+fft.defines      := SBK_LAYOUT_LOG2_N=4
 xmul.top         := sbk_xmul
 comb.top         := sbk_comb
 peak.top         := sbk_peak
@@ -231,8 +240,26 @@ rx-regs.params   := RECEIVER=1
 ax-regs.top      := sbk_regs
 ax-regs.params   := RECEIVER=0
 
+# Parts of the spectrum multiplier and the combiner
+xmul-feed.top      := sbk_xmul_feed
+xmul-spectrum.top  := sbk_xmul_spectrum_store
+xmul-code.top      := sbk_xmul_code_store
+xmul-sequencer.top := sbk_xmul_sequencer
+xmul-queue.top     := sbk_xmul_frame_queue
+xmul-window.top    := sbk_xmul_window
+xmul-interlock.top := sbk_xmul_interlock
+comb-control.top   := sbk_comb_control
+comb-full.top      := sbk_comb_full
+comb-operands.top  := sbk_comb_operands
+comb-order.top     := sbk_comb_order
+comb-noise.top     := sbk_comb_noise
+comb-planes.top    := sbk_comb_planes
+comb-stage1.top    := sbk_comb_stage1
+comb-stage2.top    := sbk_comb_stage2
+
 layout_files      = $(or $($(1).files),rtl/sbk_ax.f)
 layout_resets     = $(or $($(1).resets),rst_n)
+layout_defines    = SBK_LAYOUT_SIZE $($(1).defines)
 
 PNR_DIR          := $(BUILD_DIR)/pnr
 PNR_SDC          := syn/sbk.sdc
@@ -253,7 +280,7 @@ pnr-eq: $(foreach l,$(PNR_LAYOUTS),pnr-eq-$(l))
 
 $(foreach l,$(LAYOUTS),pnr-synth-$(l)): pnr-synth-%: FORCE
 	@rm -rf $(PNR_DIR)/$*/synth && mkdir -p $(PNR_DIR)/$*/synth
-	$(call synth_cmd,$($*.top),$(call layout_files,$*),$(SYNTH_SDC),$(PNR_DIR)/$*/synth,,$(call layout_resets,$*),$($*.crossing),$(SYNTH_LIBS),SBK_LAYOUT_SIZE,$($*.params),$(PNR_DIR)/$*/synth/stages) || \
+	$(call synth_cmd,$($*.top),$(call layout_files,$*),$(SYNTH_SDC),$(PNR_DIR)/$*/synth,,$(call layout_resets,$*),$($*.crossing),$(SYNTH_LIBS),$(call layout_defines,$*),$($*.params),$(PNR_DIR)/$*/synth/stages) || \
 	  { tail -n 20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
 
 $(foreach l,$(LAYOUTS),pnr-$(l)): pnr-%: pnr-synth-%
@@ -287,7 +314,7 @@ $(foreach l,$(LAYOUTS),pnr-report-$(l)): pnr-report-%: FORCE
 	@$(call pnr_report_cmd,$(PNR_DIR)/$*/flow,$($*.top),$*) | tee $(PNR_DIR)/$*/summary.txt
 
 $(foreach l,$(LAYOUTS),pnr-eq-$(l)): pnr-eq-%: FORCE
-	$(call eq_cmd,$($*.top),$(call layout_files,$*),$(PNR_DIR)/$*,SBK_LAYOUT_SIZE,$($*.params))
+	$(call eq_cmd,$($*.top),$(call layout_files,$*),$(PNR_DIR)/$*,$(call layout_defines,$*),$($*.params))
 
 # =============================================================================
 # Housekeeping
