@@ -226,7 +226,7 @@ rx-ingest.resets := rst_n fe_rst_n
 rx-ingest.crossing := yes
 wipe.top         := sbk_wipe
 fft.top          := sbk_fft
-fft.defines      := SBK_LAYOUT_LOG2_N=4
+fft.defines      := SBK_LAYOUT_SMALL_FFT
 xmul.top         := sbk_xmul
 comb.top         := sbk_comb
 peak.top         := sbk_peak

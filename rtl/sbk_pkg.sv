@@ -9,10 +9,11 @@ package sbk_pkg;
   // ===========================================================================
 
   // SBK_LAYOUT_SIZE selects the reduced size that the layout flow runs at.
-  // SBK_LAYOUT_LOG2_N shrinks the FFT further for a unit laid out alone.
+  // SBK_LAYOUT_SMALL_FFT takes it down to 16 points for the FFT laid out
+  // alone.
 `ifdef SBK_LAYOUT_SIZE
-`ifdef SBK_LAYOUT_LOG2_N
-  localparam int LOG2_N          = `SBK_LAYOUT_LOG2_N;
+`ifdef SBK_LAYOUT_SMALL_FFT
+  localparam int LOG2_N          = 4;
 `else
   localparam int LOG2_N          = 12;
 `endif
