@@ -18,7 +18,11 @@ module tb_fft;
   import "DPI-C" function int  sbk_model_fft_out_im(int index);
 
   localparam int BEATS       = N / LANES;
-  localparam int WATCHDOG    = 40 * BEATS;
+
+  // The output is held off for up to 400 cycles, longer than 40 frames of
+  // the 16-point layout size, so the watchdog counts at least 16 beats.
+  localparam int WATCH_BEATS = (BEATS < 16) ? 16 : BEATS;
+  localparam int WATCHDOG    = 40 * WATCH_BEATS;
   localparam int MANT_LIMIT  = 131071;
 
   // ===========================================================================
@@ -325,7 +329,8 @@ module tb_fft;
           frame.shape = "strong tone forward nominal";
           frame.hdr.kind = FRAME_SIGNAL;
           frame.hdr.sched = SCHED_FWD_NOMINAL;
-          frame.needs_overflow = 1'b1;
+          // Below 64 points the nominal schedule absorbs the tone's gain
+          frame.needs_overflow = (N >= 64);
           fill_tone(frame, 60000, rand_range(1, N - 1));
         end
         5: begin
@@ -717,11 +722,11 @@ module tb_fft;
     int last_count;
     int still;
     forever begin
-      repeat (BEATS) @(posedge clk);
+      repeat (WATCH_BEATS) @(posedge clk);
       if (board != null && board.pending.size() != 0 && board.received == last_count) still++;
       else still = 0;
       if (board != null) last_count = board.received;
-      if (still > 40) $fatal(1, "no frame has left the FFT for %0d cycles", 40 * BEATS);
+      if (still > 40) $fatal(1, "no frame has left the FFT for %0d cycles", WATCHDOG);
     end
   end
 

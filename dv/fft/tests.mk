@@ -57,3 +57,14 @@ $(eval $(call sim_test,fft_round_trip_full_s10,dv/fft/tb_fft.f,tb_fft,10,sbk_fft
 
 $(eval $(call fft_numpy_test,fft_round_trip_layout_s9,check_round_trip.py))
 $(eval $(call fft_numpy_test,fft_round_trip_full_s10,check_round_trip.py))
+
+# =============================================================================
+# The 16-point size of the FFT layout
+# =============================================================================
+
+$(eval $(call sim_test,fft_small_s11,dv/fft/tb_fft.f,tb_fft,11,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE SBK_LAYOUT_SMALL_FFT,+frames=200 +dump=frames.txt))
+$(eval $(call sim_test,fft_small_reset_s12,dv/fft/tb_fft.f,tb_fft,12,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE SBK_LAYOUT_SMALL_FFT,+frames=40 +reset_at=17))
+$(eval $(call sim_test,fft_small_round_trip_s13,dv/fft/tb_fft.f,tb_fft,13,sbk_fft,$(FFT_MODEL),SBK_LAYOUT_SIZE SBK_LAYOUT_SMALL_FFT,+frames=40 +round_trip +dump=frames.txt))
+
+$(eval $(call fft_numpy_test,fft_small_s11))
+$(eval $(call fft_numpy_test,fft_small_round_trip_s13,check_round_trip.py))
