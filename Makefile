@@ -257,6 +257,12 @@ comb-planes.top    := sbk_comb_planes
 comb-stage1.top    := sbk_comb_stage1
 comb-stage2.top    := sbk_comb_stage2
 
+# The control part has 4,273 pins, more than the edge of a die at 40 %
+# utilization takes.
+comb-control.utilization := 30
+$(foreach l,$(LAYOUTS),$(if $($(l).utilization),\
+  $(eval pnr-flow-$(l): export CORE_UTILIZATION = $($(l).utilization))))
+
 layout_files      = $(or $($(1).files),rtl/sbk_ax.f)
 layout_resets     = $(or $($(1).resets),rst_n)
 layout_defines    = SBK_LAYOUT_SIZE $($(1).defines)
