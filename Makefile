@@ -257,9 +257,10 @@ comb-planes.top    := sbk_comb_planes
 comb-stage1.top    := sbk_comb_stage1
 comb-stage2.top    := sbk_comb_stage2
 
-# The control part has 4,273 pins, more than the edge of a die at 40 %
-# utilization takes.
-comb-control.utilization := 30
+# The control part and the operand part have 4,273 and 4,832 pins, more
+# than the edge of a die at 40 % utilization takes.
+comb-control.utilization  := 30
+comb-operands.utilization := 11
 $(foreach l,$(LAYOUTS),$(if $($(l).utilization),\
   $(eval pnr-flow-$(l): export CORE_UTILIZATION = $($(l).utilization))))
 
