@@ -433,6 +433,72 @@ OpenROAD flow scripts on the ASAP7 platform with ``pnr/config.mk`` and
 both builds and are laid out once. ``u_ingest``, ``u_sched`` and
 ``u_regs`` differ by build and are laid out for each.
 
+Three units stay above 40,000 cells at the layout size. They are laid out
+as listed below, and their cells are those of the offload build
+synthesized whole at the layout size (``make pnr-synth-top-ax``).
+
+.. table:: Layout of the units above 40,000 cells
+
+   ========= ======== ===================================================
+   Unit      Cells    Laid out as
+   ========= ======== ===================================================
+   u_fft     155,938  The whole unit at N = 16 (``fft``)
+   u_xmul    60,226   Each of its seven parts alone, at the layout size
+   u_comb    443,368  Six of its eight parts alone, at the layout size
+   ========= ======== ===================================================
+
+The FFT is written in terms of N, and ``SBK_LAYOUT_SMALL_FFT`` sets N =
+16 for the unit laid out alone. At that size it has four stages: two
+delay-line stages, two stages across the lanes, one rotation and one
+twiddle multiplier, so every stage module of the FFT is laid out once. The
+larger sizes add stages of the same modules, with longer delay lines and
+another twiddle multiplier for each pair. The testbench of the FFT runs
+at 16 points as well (``fft_small_s11``, ``fft_small_reset_s12`` and
+``fft_small_round_trip_s13``).
+
+The spectrum multiplier and the combiner have no size that brings them
+below 40,000 cells. N is already reduced, and the four lanes of the
+multiplier are the samples of one beat. The 64 lanes of the combiner
+(``ACC_LANES`` and ``SQ_LANES``) are constants of its package that its
+modes are written around: the exhaustive table takes lanes 16 to 31 and
+a split data bin takes the upper half of the lanes. No other lane count
+has been verified. Each module that the top module of these units
+instantiates is therefore laid out as a unit of its own, with the same
+flow, settings and constraint file. These parts are listed below.
+
+.. table:: Parts laid out alone
+
+   ============== =========================== ==================================
+   Layout         Module                      Contents
+   ============== =========================== ==================================
+   xmul-feed      ``sbk_xmul_feed``           FFT input multiplexer, beat
+                                              pipeline and the spectrum product
+   xmul-spectrum  ``sbk_xmul_spectrum_store`` Signal and code spectra with
+                                              maxima
+   xmul-code      ``sbk_xmul_code_store``     Code chip store and secondary
+                                              codes
+   xmul-sequencer ``sbk_xmul_sequencer``      Slot intake and FFT frame order
+   xmul-queue     ``sbk_xmul_frame_queue``    Frames inside the FFT
+   xmul-window    ``sbk_xmul_window``         FFT output routing and window
+                                              filter
+   xmul-interlock ``sbk_xmul_interlock``      Combiner interlock, overflow and
+                                              bin ends
+   comb-control   ``sbk_comb_control``        Bin contexts, interlock, kill and
+                                              result order
+   comb-full      ``sbk_comb_full``           Full code space sums and results
+   comb-operands  ``sbk_comb_operands``       Operand alignment and register
+                                              file
+   comb-order     ``sbk_comb_order``          Phase order of ready window
+                                              indices
+   comb-noise     ``sbk_comb_noise``          Noise pass sum
+   comb-planes    ``sbk_comb_planes``         Plane buffer of 20 RAMs
+   ============== =========================== ==================================
+
+The two stages of the combiner (``sbk_comb_stage1`` and
+``sbk_comb_stage2``) are not laid out, see section 5.5. Ports that join
+two parts are timed at each end with the delays of a top-level port, as
+for a unit.
+
 A unit's clock and reset are ``clk`` and ``rst_n``, which the constraint
 file takes in place of ``core_clk`` and ``core_rst_n``, and every port of
 a unit is given the delays of a top-level port of its clock domain
@@ -468,6 +534,10 @@ following table.
    POST_FINAL_REPORT_TCL   corners.tcl    Worst paths at each corner
    ======================= ============== ====================================
 
+Two parts have more pins than the edge of such a die takes, so
+``comb-control`` (4,273 pins) is placed at 30 % and ``comb-operands``
+(4,832 pins) at 11 % utilization. The Makefile sets these per layout.
+
 Every macro is moved after macro placement, by less than half a track
 pitch, so that its M4 pins are centred on M4 tracks and lie midway
 between two M5 tracks. The router reaches such a pin along M4 from
@@ -487,7 +557,7 @@ The make targets of the layout are listed below. The flow runs under
    ======================= ==================================================
    Target                  Action
    ======================= ==================================================
-   ``pnr``                 Every unit below 40,000 cells, then
+   ``pnr``                 Every layout of section 5.1, then
                            ``pnr-report`` and ``pnr-eq``
    ``pnr-UNIT``            Synthesis and layout of one unit
    ``pnr-synth-UNIT``      Synthesis of one unit alone
@@ -499,8 +569,10 @@ The make targets of the layout are listed below. The flow runs under
    ======================= ==================================================
 
 The units are named ``ax-ingest``, ``rx-ingest``, ``wipe``, ``peak``,
-``ax-sched``, ``rx-sched``, ``ax-regs`` and ``rx-regs``, and ``fft``,
-``xmul`` and ``comb`` for the units that ``pnr`` leaves out. The report of
+``ax-sched``, ``rx-sched``, ``ax-regs``, ``rx-regs`` and ``fft``, and the
+parts by the layout names of section 5.1. ``xmul``, ``comb``,
+``comb-stage1`` and ``comb-stage2`` can be synthesized and laid out by
+their own targets, but ``pnr`` leaves them out. The report of
 a layout fails when a file, metric or report section that it reads is
 missing, when a net is left unrouted, and on any router DRC fault, antenna
 fault or negative slack. The files of each unit are written under
@@ -510,37 +582,46 @@ fault or negative slack. The files of each unit are written under
 -----------
 
 The figures below were measured by ``make pnr`` (``pnr-UNIT``, then
-``pnr-report-UNIT``) at the layout size, with the RTL of this revision.
-Cells are those of the routed netlist without tap and fill cells, macros
-excluded, and the synthesized count is that of ``pnr-synth-UNIT``. Area
-is that of the cells and macros, and slacks are the worst register, port
-and crossing paths after extraction. Each layout took 12 to 21 minutes
-on four threads of a loaded eight-core machine. Every unit below 40,000
-cells has been laid out, so both builds are covered but for the three
-units of section 5.5.
+``pnr-report-UNIT``) at the layout size, with ``fft`` at 16 points, and
+with the RTL of this revision. Cells are those of the routed netlist
+without tap and fill cells, macros excluded, and the synthesized count is
+that of ``pnr-synth-UNIT``. Area is that of the cells and macros, and
+slacks are the worst register, port and crossing paths after extraction.
+The first eight layouts took 12 to 21 minutes each on four threads of a
+loaded eight-core machine. The other fourteen ran on two threads each, up
+to eight at a time, and took 12 to 31 minutes each. Every layout of
+section 5.1 has been laid out, so both builds are covered but for the two
+combiner stages of section 5.5.
 
 .. table:: Layouts at the layout size (``make pnr``)
 
-   ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
-   Unit       Synth.   Routed   Macros Area um2 WC     WC     BC     BC     Nets      DRC
-              cells    cells                    setup  hold   setup  hold   routed
-   ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
-   ax-ingest  5,099    6,771    4      1,996    +326.7 +43.7  +566.2 +17.1  all 7,314 0
-   wipe       34,052   37,399   0      5,641    +154.9 +41.5  +556.3 +13.4  all       0
-                                                                            40,868
-   peak       37,095   41,169   0      5,746    +232.9 +43.3  +728.1 +14.2  all       0
-                                                                            42,011
-   ax-sched   20,854   25,805   6      4,059    +210.9 +46.3  +483.3 +14.3  all       0
-                                                                            27,910
-   rx-sched   20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all       0
-                                                                            25,607
-   rx-ingest  7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all       0
-                                                                            14,520
-   rx-regs    32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all       0
-                                                                            41,727
-   ax-regs    32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all       0
-                                                                            43,078
-   ========== ======== ======== ====== ======== ====== ====== ====== ====== ========= =====
+   ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
+   Layout         Synth.   Routed   Macros Area um2 WC     WC     BC     BC     Nets       DRC
+                  cells    cells                    setup  hold   setup  hold   routed
+   ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
+   ax-ingest      5,099    6,771    4      1,996    +326.7 +43.7  +566.2 +17.1  all 7,314  0
+   wipe           34,052   37,399   0      5,641    +154.9 +41.5  +556.3 +13.4  all 40,868 0
+   peak           37,095   41,169   0      5,746    +232.9 +43.3  +728.1 +14.2  all 42,011 0
+   ax-sched       20,854   25,805   6      4,059    +210.9 +46.3  +483.3 +14.3  all 27,910 0
+   rx-sched       20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all 25,607 0
+   rx-ingest      7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all 14,520 0
+   rx-regs        32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all 41,727 0
+   ax-regs        32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all 43,078 0
+   fft            24,091   25,980   0      3,467    +246.6 +46.7  +532.2 +19.6  all 28,341 0
+   xmul-feed      28,574   33,464   0      4,866    +206.9 +42.1  +448.0 +12.9  all 36,832 0
+   xmul-spectrum  11,588   21,290   80     31,266   +48.7  +34.4  +656.6 +15.8  all 24,033 0
+   xmul-code      11,195   16,039   20     9,186    +527.7 +56.6  +580.5 +31.3  all 16,767 0
+   xmul-sequencer 5,078    7,052    0      871      +266.5 +23.8  +460.6 +24.1  all 7,646  0
+   xmul-queue     2,022    2,220    0      309      +611.5 +40.1  +872.9 +32.1  all 2,314  0
+   xmul-window    1,606    2,068    0      248      +211.5 +30.4  +425.1 +30.7  all 2,403  0
+   xmul-interlock 1,606    1,832    0      231      +262.0 +31.4  +452.4 +26.5  all 1,999  0
+   comb-control   26,735   34,436   0      4,380    +224.3 +40.6  +430.6 +23.9  all 35,188 0
+   comb-full      22,821   26,189   0      3,700    +283.2 +38.7  +463.4 +12.7  all 28,926 0
+   comb-operands  12,976   15,627   0      1,889    +217.7 +48.7  +700.9 +16.7  all 20,247 0
+   comb-order     11,554   11,962   0      1,700    +625.1 +50.7  +880.1 +16.8  all 11,990 0
+   comb-noise     4,436    4,760    0      687      +231.8 +38.6  +857.4 +15.7  all 5,409  0
+   comb-planes    3,908    14,172   40     16,042   +470.8 +61.6  +807.8 +26.7  all 17,790 0
+   ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
 
 Slacks are in picoseconds. No layout has an antenna fault. The hold slack
 at the fast corner (BC) is the smallest figure of every unit, at 12 to 24
@@ -549,32 +630,49 @@ ps beyond the 10 ps hold uncertainty of the clock. The slacks of
 ``fe_clk`` and the maximum delay between the clocks, which has 1,361 ps
 to spare at WC). Three units grow past 40,000 cells in layout (``peak``,
 ``rx-regs`` and ``ax-regs``) through buffers and repair, from fewer than
-40,000 in synthesis.
+40,000 in synthesis. The smallest setup slack is that of
+``xmul-spectrum`` at WC, +48.7 ps, on a path from the input ``wr_data``
+to a register of the magnitude pipeline.
 
 5.4 Equivalence
 ---------------
 
-Each routed netlist is proved equal to the RTL of its unit at the layout
-size by ``make pnr-eq`` (``pnr-eq-UNIT``). The reference is written from
-the RTL with the unit's parameters, the macros are compared at their pins,
-registers are matched freely (mode ``replace``) and the stages of the
-unit's synthesis guide the search. A proof that ends without an answer
+Each routed netlist is proved equal to the RTL of its unit or part, at
+the size it was laid out at, by ``make pnr-eq`` (``pnr-eq-UNIT``). The
+reference is written from the RTL with the unit's parameters and
+defines, the macros are compared at their pins, registers are matched
+freely (mode ``replace``) and the stages of the unit's synthesis guide
+the search. A proof that ends without an answer
 within its budget of 3,000 s fails. The results are listed below.
 
 .. table:: Equivalence of the routed netlists (``make pnr-eq``)
 
-   ========== ============ ============ =====================================
-   Unit       Result       Proof time   An x of the RTL
-   ========== ============ ============ =====================================
-   ax-ingest  Equivalent   27 s         Any value (constant x in the RTL)
-   wipe       Equivalent   222 s        Any value (constant x in the RTL)
-   peak       Equivalent   308 s        Must agree (none found)
-   ax-sched   Equivalent   166 s        Any value (constant x in the RTL)
-   rx-sched   Equivalent   195 s        Any value (constant x in the RTL)
-   rx-ingest  Equivalent   28 s         Any value (constant x in the RTL)
-   rx-regs    Equivalent   195 s        Any value (constant x in the RTL)
-   ax-regs    Equivalent   140 s        Any value (constant x in the RTL)
-   ========== ============ ============ =====================================
+   ============== ============ ============ =====================================
+   Layout         Result       Proof time   An x of the RTL
+   ============== ============ ============ =====================================
+   ax-ingest      Equivalent   27 s         Any value (constant x in the RTL)
+   wipe           Equivalent   222 s        Any value (constant x in the RTL)
+   peak           Equivalent   308 s        Must agree (none found)
+   ax-sched       Equivalent   166 s        Any value (constant x in the RTL)
+   rx-sched       Equivalent   195 s        Any value (constant x in the RTL)
+   rx-ingest      Equivalent   28 s         Any value (constant x in the RTL)
+   rx-regs        Equivalent   195 s        Any value (constant x in the RTL)
+   ax-regs        Equivalent   140 s        Any value (constant x in the RTL)
+   fft            Equivalent   211 s        Any value (constant x in the RTL)
+   xmul-feed      Equivalent   410 s        Any value (constant x in the RTL)
+   xmul-spectrum  Equivalent   107 s        Must agree (none found)
+   xmul-code      Equivalent   258 s        Any value (constant x in the RTL)
+   xmul-sequencer Equivalent   47 s         Any value (constant x in the RTL)
+   xmul-queue     Equivalent   14 s         Any value (constant x in the RTL)
+   xmul-window    Equivalent   11 s         Must agree (none found)
+   xmul-interlock Equivalent   10 s         Any value (constant x in the RTL)
+   comb-control   Equivalent   69 s         Any value (constant x in the RTL)
+   comb-full      Equivalent   440 s        Must agree (none found)
+   comb-operands  Equivalent   24 s         Must agree (none found)
+   comb-order     Equivalent   50 s         Must agree (none found)
+   comb-noise     Equivalent   17 s         Must agree (none found)
+   comb-planes    Equivalent   9 s          Must agree (none found)
+   ============== ============ ============ =====================================
 
 Where the reference holds an x, the check lets the netlist take any value
 there, because the RTL gives none. ``rx-ingest`` has two clocks, so its
@@ -583,29 +681,30 @@ crossings between the clocks are covered by the constraints alone. The
 check fails as it should on a copy of the routed ``ax-ingest`` netlist
 with one AND gate changed to an OR gate.
 
-5.5 Units Not Laid Out
+5.5 Parts Not Laid Out
 ----------------------
 
-Three units stay above 40,000 cells at the layout size, and no reduced
-size has been defined for them, so they have not been laid out. Their
-cells in the offload build synthesized whole at the layout size (``make
-pnr-synth-top-ax``) are given below.
+The two stages of the combiner are above 40,000 cells even alone, so they
+have not been laid out. The lanes of stage 1 and the lane selection of
+stage 2 are written inside the stage modules, so the stages cannot be
+split further without a change to the RTL. Their
+cells synthesized alone at the layout size are given below.
 
-.. table:: Units above 40,000 cells at the layout size
+.. table:: Combiner stages above 40,000 cells at the layout size
 
-   ========= ======== ========= ================================================
-   Unit      Cells    Area um2  Reason for the size
-   ========= ======== ========= ================================================
-   u_comb    443,368  80,269    64 accumulation and 64 squaring lanes, which
-                                do not depend on N
-   u_fft     155,938  31,119    12 stages of four lanes
-   u_xmul    60,226   43,106    The spectrum product and 100 macros
-   ========= ======== ========= ================================================
+   ============= ======== =================================================
+   Part          Cells    Reason for the size
+   ============= ======== =================================================
+   comb-stage1   99,817   64 accumulation lanes
+   comb-stage2   281,909  64 squaring lanes and the selection of 64 of the
+                          lanes of stage 1 for them, each cycle
+   ============= ======== =================================================
 
-A reduced size of the combiner would need its lane counts, now constants
-of ``sbk_comb_pkg``, as parameters whose defaults keep the product
-unchanged. The units have not been assembled into a layout of a whole
-build, and the wires between units are not timed.
+The cells were counted by ``make pnr-synth-comb-stage1`` and ``make
+pnr-synth-comb-stage2``. The units have not been assembled into a layout
+of a whole build, so the wires between units, and between the parts of
+``u_xmul`` and ``u_comb``, are not timed. Each end of such a wire is timed
+against the port delays of section 2.1 alone.
 
 5.6 Netlist Simulation
 ----------------------
