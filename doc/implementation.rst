@@ -582,16 +582,18 @@ fault or negative slack. The files of each unit are written under
 -----------
 
 The figures below were measured by ``make pnr`` (``pnr-UNIT``, then
-``pnr-report-UNIT``) at the layout size, with ``fft`` at 16 points, and
-with the RTL of this revision. Cells are those of the routed netlist
-without tap and fill cells, macros excluded, and the synthesized count is
-that of ``pnr-synth-UNIT``. Area is that of the cells and macros, and
-slacks are the worst register, port and crossing paths after extraction.
-The first eight layouts took 12 to 21 minutes each on four threads of a
-loaded eight-core machine. The other fourteen ran on two threads each, up
-to eight at a time, and took 12 to 31 minutes each. Every layout of
-section 5.1 has been laid out, so both builds are covered but for the two
-combiner stages of section 5.5.
+``pnr-report-UNIT``) at the layout size, with ``fft`` at 16 points. The
+first eight rows come from an earlier run, which was not repeated for the
+fourteen layouts below them because their RTL is unchanged. Cells are
+those of the routed netlist without tap and fill cells, macros excluded,
+and the synthesized count is that of ``pnr-synth-UNIT``. Area is that of
+the cells and macros, and slacks are the worst register, port and
+crossing paths after extraction. The first eight layouts took 12 to 21
+minutes each on four threads of a loaded eight-core machine. The other
+fourteen ran on two threads each (``PNR_CORES=2``), up to eight at a
+time, and took 12 to 31 minutes each. Every layout of section 5.1 has
+been laid out, so both builds are covered but for the two combiner stages
+of section 5.5.
 
 .. table:: Layouts at the layout size (``make pnr``)
 
