@@ -681,7 +681,12 @@ there, because the RTL gives none. ``rx-ingest`` has two clocks, so its
 proof leaves out the check for glitches on clocks and resets, and
 crossings between the clocks are covered by the constraints alone. The
 check fails as it should on a copy of the routed ``ax-ingest`` netlist
-with one AND gate changed to an OR gate.
+with one AND gate changed to an OR gate, and likewise on such a copy of
+the routed ``fft`` netlist against the 16-point RTL.
+
+The proofs of the fourteen later layouts ran beside their layouts on a
+machine loaded well past its eight cores, so their times are wall times
+under that load.
 
 5.5 Parts Not Laid Out
 ----------------------
