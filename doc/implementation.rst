@@ -449,8 +449,9 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
 
 The FFT is written in terms of N, and ``SBK_LAYOUT_SMALL_FFT`` sets N =
 16 for the unit laid out alone. At that size it has four stages: two
-delay-line stages, two stages across the lanes, one rotation and one
-twiddle multiplier, so every stage module of the FFT is laid out once. The
+delay-line stages and two stages across the lanes, with two rotations and
+one twiddle multiplier between them, so every stage module of the FFT is
+laid out. The
 larger sizes add stages of the same modules, with longer delay lines and
 another twiddle multiplier for each pair. The testbench of the FFT runs
 at 16 points as well (``fft_small_s11``, ``fft_small_reset_s12`` and
