@@ -283,6 +283,10 @@ module sbk_xmul_checker
   sbk_tag_t                headers      [$];
   sbk_tag_t                ended        [$];
 
+  // The write checks read the queues in the same block as their updates.
+  // Split across blocks, the order of the two at a clock edge is up to the
+  // simulator, and a check could see a bin that read_count already shows as
+  // closed.
   always @(posedge clk) begin
     if (!rst_n) begin
       open_bins.delete();
@@ -291,6 +295,7 @@ module sbk_xmul_checker
       write_number <= '0;
       headers.delete();
     end else begin
+      // closes shown on the ports in this cycle
       if (read_all) begin
         open_bins.delete();
       end else if ((open_bins.size() != 0)
@@ -300,12 +305,29 @@ module sbk_xmul_checker
       end else if (read_count > oldest_max) begin
         oldest_max <= read_count;
       end
+
+      // window order against the bins open in this cycle
+      if ((wr_valid != '0) && (open_bins.size() != 0) && (open_bins[0].tag != write_tag)) begin
+        logic [PHASE_W:0] last;
+        last = write_number + (PHASE_W + 1)'(wr_valid[1] && wr_valid[0]);
+        if ((open_bins[0].tag.ctx != write_tag.ctx) || (open_bins[0].tag.job != write_tag.job)
+            || open_bins[0].tag.noise || write_tag.noise) begin
+          $error("sbk_xmul: plane write while another job's bin is open in the combiner");
+        end else if (read_count <= last) begin
+          $error("sbk_xmul: write number %0d before the previous bin read it (read_count %0d)",
+                 last, read_count);
+        end
+      end
+
+      // A header taken in the cycle of its own kill opens no bin.
       if (hdr_valid && hdr_ready) begin
-        if (open_bins.size() == 0) oldest_max <= '0;
-        open_bins.push_back(
-            '{tag: hdr.tag,
-            length: hdr.tag.noise ? (PHASE_W + 1)'(NP) : (PHASE_W + 1)'(1) << hdr.log2_w});
-        if (open_bins.size() > 2) $error("sbk_xmul: more than two bin headers open");
+        if (!(kill_valid && kill_hits(hdr.tag))) begin
+          if (open_bins.size() == 0) oldest_max <= '0;
+          open_bins.push_back(
+              '{tag: hdr.tag,
+              length: hdr.tag.noise ? (PHASE_W + 1)'(NP) : (PHASE_W + 1)'(1) << hdr.log2_w});
+          if (open_bins.size() > 2) $error("sbk_xmul: more than two bin headers open");
+        end
         headers.push_front(hdr.tag);
         if (headers.size() > 4) void'(headers.pop_back());
       end
@@ -323,31 +345,19 @@ module sbk_xmul_checker
       if (slot_valid && slot_ready) begin
         for (int e = ended.size() - 1; e >= 0; e--) if (ended[e] == slot_tag) ended.delete(e);
       end
-    end
-  end
 
-  // A write of window write number i waits for the previous bin of the
-  // same job to have read i + 1 phases, and for another job's bins to close.
-  always @(posedge clk) begin
-    if (rst_n && (wr_valid != '0) && (open_bins.size() != 0) && (open_bins[0].tag != write_tag)) begin
-      logic [PHASE_W:0] last;
-      last = write_number + (PHASE_W + 1)'(wr_valid[1] && wr_valid[0]);
-      if ((open_bins[0].tag.ctx != write_tag.ctx) || (open_bins[0].tag.job != write_tag.job)
-          || open_bins[0].tag.noise || write_tag.noise) begin
-        $error("sbk_xmul: plane write while another job's bin is open in the combiner");
-      end else if (read_count <= last) begin
-        $error("sbk_xmul: write number %0d before the previous bin read it (read_count %0d)", last,
-               read_count);
+      // header before the final plane, no write after the bin end
+      if (((wr_valid & wr_final) != '0) || (write_frame_full && (wr_valid != '0))) begin
+        logic found;
+        found = 1'b0;
+        foreach (headers[h]) if (headers[h] == write_tag) found = 1'b1;
+        if (!found) $error("sbk_xmul: plane written before its bin header");
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && (((wr_valid & wr_final) != '0) || (write_frame_full && (wr_valid != '0)))) begin
-      logic found;
-      found = 1'b0;
-      foreach (headers[h]) if (headers[h] == write_tag) found = 1'b1;
-      if (!found) $error("sbk_xmul: plane written before its bin header");
+      if (wr_valid != '0) begin
+        foreach (ended[e]) begin
+          if (ended[e] == write_tag) $error("sbk_xmul: plane write after the bin end");
+        end
+      end
     end
   end
 
@@ -432,14 +442,6 @@ module sbk_xmul_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (wr_valid != '0) |-> ((wr_final & wr_valid) == ({2{write_frame_final}} & wr_valid)))
   else $error("sbk_xmul: wr_final disagrees with the frame");
-
-  always @(posedge clk) begin
-    if (rst_n && (wr_valid != '0)) begin
-      foreach (ended[e]) begin
-        if (ended[e] == write_tag) $error("sbk_xmul: plane write after the bin end");
-      end
-    end
-  end
 
   // ===========================================================================
   // Queues
