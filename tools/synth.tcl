@@ -6,7 +6,7 @@
 # Arguments
 # =============================================================================
 
-array set arg {units {} parts {} resets {} defines {} parameters {} stages {} threads 1 crossing 0}
+array set arg {units {} parts {} resets {} defines {} parameters {} boxes {} stages {} threads 1 crossing 0}
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -75,6 +75,11 @@ foreach define $arg(defines) {
 }
 foreach parameter $arg(parameters) {
   lappend rtl_options -parameter $parameter
+}
+
+# A part laid out alone is a black box in the rest of its unit
+foreach box $arg(boxes) {
+  lappend rtl_options -blackbox $box
 }
 read_rtl {*}$rtl_options {*}[read_file_list $arg(files)]
 

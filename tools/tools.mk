@@ -162,8 +162,9 @@ SYN_THREADS      ?= $(NPROC)
 # The script writes the netlist and the raw reports into OUT, and the run's
 # messages go to OUT/synth.log, where the report step finds the estimate.
 # A run for layout also names the parameters of its top and the folder of
-# the inner stages that guide the equivalence check.
-# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES,PARAMETERS,STAGES,PARTS)
+# the inner stages that guide the equivalence check, and may name modules
+# that stay black boxes.
+# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES,PARAMETERS,STAGES,PARTS,BOXES)
 synth_cmd = $(SYN) $(SYN_SCRIPT) \
   top=$(1) \
   files=$(2) \
@@ -176,6 +177,7 @@ synth_cmd = $(SYN) $(SYN_SCRIPT) \
   "libs=$(8)" \
   "defines=$(9)" \
   "parameters=$(10)" \
+  "boxes=$(13)" \
   stages=$(11) \
   threads=$(SYN_THREADS) \
   > $(4)/synth.log 2>&1
