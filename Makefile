@@ -216,7 +216,8 @@ PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     xmul-queue xmul-window xmul-interlock \
                     comb-control comb-full comb-operands comb-order \
                     comb-noise comb-planes
-LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2
+LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2 \
+                    comb-square comb-float comb-stage2-rest
 LAYOUTS          := $(PNR_LAYOUTS) $(LARGE_LAYOUTS)
 ax-ingest.top    := sbk_ingest_ax
 ax-ingest.files  := rtl/sbk_ax.f
@@ -256,6 +257,10 @@ comb-noise.top     := sbk_comb_noise
 comb-planes.top    := sbk_comb_planes
 comb-stage1.top    := sbk_comb_stage1
 comb-stage2.top    := sbk_comb_stage2
+comb-square.top    := sbk_comb_square
+comb-float.top     := sbk_comb_float
+comb-stage2-rest.top   := sbk_comb_stage2
+comb-stage2-rest.boxes := sbk_comb_square sbk_comb_float
 
 # The control part and the operand part have 4,273 and 4,832 pins, more
 # than the edge of a die at 40 % utilization takes.
@@ -287,7 +292,7 @@ pnr-eq: $(foreach l,$(PNR_LAYOUTS),pnr-eq-$(l))
 
 $(foreach l,$(LAYOUTS),pnr-synth-$(l)): pnr-synth-%: FORCE
 	@rm -rf $(PNR_DIR)/$*/synth && mkdir -p $(PNR_DIR)/$*/synth
-	$(call synth_cmd,$($*.top),$(call layout_files,$*),$(SYNTH_SDC),$(PNR_DIR)/$*/synth,,$(call layout_resets,$*),$($*.crossing),$(SYNTH_LIBS),$(call layout_defines,$*),$($*.params),$(PNR_DIR)/$*/synth/stages) || \
+	$(call synth_cmd,$($*.top),$(call layout_files,$*),$(SYNTH_SDC),$(PNR_DIR)/$*/synth,,$(call layout_resets,$*),$($*.crossing),$(SYNTH_LIBS),$(call layout_defines,$*),$($*.params),$(PNR_DIR)/$*/synth/stages,,$($*.boxes)) || \
 	  { tail -n 20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
 
 $(foreach l,$(LAYOUTS),pnr-$(l)): pnr-%: pnr-synth-%
