@@ -5,8 +5,8 @@
 
 set -euo pipefail
 
-if [ $# -ne 7 ]; then
-  echo "usage: pnr_eq.sh TOP FILES.f DIR DEFINES PARAMETERS LIBS BUDGET_S" >&2
+if [ $# -lt 7 ] || [ $# -gt 8 ]; then
+  echo "usage: pnr_eq.sh TOP FILES.f DIR DEFINES PARAMETERS LIBS BUDGET_S [BOXES]" >&2
   exit 2
 fi
 
@@ -17,6 +17,7 @@ defines=$4
 parameters=$5
 libs=$6
 budget=$7
+boxes=${8:-}
 
 routed=$(ls "$dir"/flow/results/asap7/"$top"/base/6_final.v 2> /dev/null || true)
 if [ -z "$routed" ]; then
@@ -42,6 +43,10 @@ ref_options=(--top "$top" -o "$work/eq/ref.v" --findings "$work/eq/findings.txt"
 for define in $defines; do ref_options+=(-D "$define"); done
 for parameter in $parameters; do ref_options+=(-G "$parameter"); done
 for lib in $libs; do ref_options+=(--lib "$lib"); done
+
+# A module that synthesis kept as a black box is one in the reference too,
+# so both sides meet it at its pins.
+for box in $boxes; do ref_options+=(--blackbox "$box"); done
 gatesyn ref "${ref_options[@]}" -f "$files" > "$work/eq/ref.log" 2>&1 || \
   { tail -n 20 "$work/eq/ref.log"; exit 1; }
 

@@ -269,8 +269,8 @@ EQ_BUDGET_S      ?= 3000
 
 # The reference, the routed netlist and the job go to DIR/eq, and the check
 # runs in DIR, because the checker refuses inputs in its own folder.
-# $(call eq_cmd,TOP,FILES.f,DIR,DEFINES,PARAMETERS)
-eq_cmd = $(PNR_NICE) bash $(EQ_SCRIPT) $(1) $(2) $(3) "$(4)" "$(5)" "$(SYNTH_LIBS)" $(EQ_BUDGET_S)
+# $(call eq_cmd,TOP,FILES.f,DIR,DEFINES,PARAMETERS,BOXES)
+eq_cmd = $(PNR_NICE) bash $(EQ_SCRIPT) $(1) $(2) $(3) "$(4)" "$(5)" "$(SYNTH_LIBS)" $(EQ_BUDGET_S) "$(6)"
 
 # Tools that lint, elab and test need, and every version line
 CI_TOOLS         := $(SIM) $(SYN) $(VERILATOR) $(SLANG) sby yosys
