@@ -326,7 +326,7 @@ $(foreach l,$(LAYOUTS),pnr-report-$(l)): pnr-report-%: FORCE
 	@$(call pnr_report_cmd,$(PNR_DIR)/$*/flow,$($*.top),$*) | tee $(PNR_DIR)/$*/summary.txt
 
 $(foreach l,$(LAYOUTS),pnr-eq-$(l)): pnr-eq-%: FORCE
-	$(call eq_cmd,$($*.top),$(call layout_files,$*),$(PNR_DIR)/$*,$(call layout_defines,$*),$($*.params))
+	$(call eq_cmd,$($*.top),$(call layout_files,$*),$(PNR_DIR)/$*,$(call layout_defines,$*),$($*.params),$($*.boxes))
 
 # =============================================================================
 # Housekeeping
