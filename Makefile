@@ -206,8 +206,9 @@ $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 # with pnr/config.mk and syn/sbk.sdc. The data path units are the same RTL
 # in both builds and are laid out once. The FFT runs at 16 points, where it
 # falls below 40,000 cells. The spectrum multiplier and the combiner have
-# no such size, so their parts are laid out one by one. The two combiner
-# stages stay above 40,000 cells, so pnr leaves them and the whole units
+# no such size, so their parts are laid out one by one, and stage 2 of the
+# combiner by one squaring lane and one float lane. Stage 1 and the rest of
+# stage 2 stay above 40,000 cells, so pnr leaves them and the whole units
 # out.
 PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     rx-sched ax-sched rx-regs ax-regs \
@@ -215,9 +216,8 @@ PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     xmul-feed xmul-spectrum xmul-code xmul-sequencer \
                     xmul-queue xmul-window xmul-interlock \
                     comb-control comb-full comb-operands comb-order \
-                    comb-noise comb-planes
-LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2 \
-                    comb-square comb-float comb-stage2-rest
+                    comb-noise comb-planes comb-square comb-float
+LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2 comb-stage2-rest
 LAYOUTS          := $(PNR_LAYOUTS) $(LARGE_LAYOUTS)
 ax-ingest.top    := sbk_ingest_ax
 ax-ingest.files  := rtl/sbk_ax.f
@@ -259,6 +259,8 @@ comb-stage1.top    := sbk_comb_stage1
 comb-stage2.top    := sbk_comb_stage2
 comb-square.top    := sbk_comb_square
 comb-float.top     := sbk_comb_float
+
+# Stage 2 without its lanes, which are laid out above
 comb-stage2-rest.top   := sbk_comb_stage2
 comb-stage2-rest.boxes := sbk_comb_square sbk_comb_float
 
