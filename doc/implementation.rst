@@ -444,7 +444,8 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
    ========= ======== ===================================================
    u_fft     155,938  The whole unit at N = 16 (``fft``)
    u_xmul    60,226   Each of its seven parts alone, at the layout size
-   u_comb    443,368  Six of its eight parts alone, at the layout size
+   u_comb    443,368  Six of its eight parts and one lane of each of the
+                      two lane modules of stage 2 alone, at the layout size
    ========= ======== ===================================================
 
 The FFT is written in terms of N, and ``SBK_LAYOUT_SMALL_FFT`` sets N =
@@ -493,12 +494,20 @@ flow, settings and constraint file. These parts are listed below.
                                               indices
    comb-noise     ``sbk_comb_noise``          Noise pass sum
    comb-planes    ``sbk_comb_planes``         Plane buffer of 20 RAMs
+   comb-square    ``sbk_comb_square``         Power of one trial sum, one of
+                                              the 64 squaring lanes of stage 2
+   comb-float     ``sbk_comb_float``          Statistic word of one squaring
+                                              lane of stage 2
    ============== =========================== ==================================
 
-The two stages of the combiner (``sbk_comb_stage1`` and
-``sbk_comb_stage2``) are not laid out, see section 5.5. Ports that join
-two parts are timed at each end with the delays of a top-level port, as
-for a unit.
+Stage 2 of the combiner (``sbk_comb_stage2``) holds 64 instances of each
+of its two lane modules, all with the same parameters, so one instance of
+each is laid out and stands for the 64. ``sbk_comb_float`` is laid out at
+its default width, which is the width of the stage (``WIDTH`` =
+``POWER_W``, 45 bits). Neither lane module has a reset. Stage 1
+(``sbk_comb_stage1``) and the rest of stage 2 are not laid out, see
+section 5.5. Ports that join two parts are timed at each end with the
+delays of a top-level port, as for a unit.
 
 A unit's clock and reset are ``clk`` and ``rst_n``, which the constraint
 file takes in place of ``core_clk`` and ``core_rst_n``, and every port of
@@ -572,8 +581,11 @@ The make targets of the layout are listed below. The flow runs under
 The units are named ``ax-ingest``, ``rx-ingest``, ``wipe``, ``peak``,
 ``ax-sched``, ``rx-sched``, ``ax-regs``, ``rx-regs`` and ``fft``, and the
 parts by the layout names of section 5.1. ``xmul``, ``comb``,
-``comb-stage1`` and ``comb-stage2`` can be synthesized and laid out by
-their own targets, but ``pnr`` leaves them out. The report of
+``comb-stage1``, ``comb-stage2`` and ``comb-stage2-rest`` can be
+synthesized and laid out by their own targets, but ``pnr`` leaves them
+out. ``comb-stage2-rest`` is stage 2 synthesized with ``sbk_comb_square``
+and ``sbk_comb_float`` kept as black boxes, and ``pnr-eq-comb-stage2-rest``
+keeps them as black boxes in the reference as well. The report of
 a layout fails when a file, metric or report section that it reads is
 missing, when a net is left unrouted, and on any router DRC fault, antenna
 fault or negative slack. The files of each unit are written under
@@ -592,9 +604,10 @@ the cells and macros, and slacks are the worst register, port and
 crossing paths after extraction. The first eight layouts took 12 to 21
 minutes each on four threads of a loaded eight-core machine. The other
 fourteen ran on two threads each (``PNR_CORES=2``), up to eight at a
-time, and took 12 to 31 minutes each. Every layout of section 5.1 has
-been laid out, so both builds are covered but for the two combiner stages
-of section 5.5.
+time, and took 12 to 31 minutes each. The last two layouts ran later on
+two threads each and took about one minute each. Every layout of section
+5.1 has been laid out, so both builds are covered but for stage 1 of the
+combiner and the rest of stage 2 (section 5.5).
 
 .. table:: Layouts at the layout size (``make pnr``)
 
@@ -624,6 +637,8 @@ of section 5.5.
    comb-order     11,554   11,962   0      1,700    +625.1 +50.7  +880.1 +16.8  all 11,990 0
    comb-noise     4,436    4,760    0      687      +231.8 +38.6  +857.4 +15.7  all 5,409  0
    comb-planes    3,908    14,172   40     16,042   +470.8 +61.6  +807.8 +26.7  all 17,790 0
+   comb-square    2,386    2,587    0      393      +226.2 +40.8  +694.1 +14.8  all 3,146  0
+   comb-float     464      570      0      75       +321.7 +38.8  +743.2 +13.2  all 632    0
    ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
 
 Slacks are in picoseconds. No layout has an antenna fault. The hold slack
@@ -675,44 +690,55 @@ within its budget of 3,000 s fails. The results are listed below.
    comb-order     Equivalent   50 s         Must agree (none found)
    comb-noise     Equivalent   17 s         Must agree (none found)
    comb-planes    Equivalent   9 s          Must agree (none found)
+   comb-square    Equivalent   8 s          Must agree (none found)
+   comb-float     Equivalent   6 s          Must agree (none found)
    ============== ============ ============ =====================================
 
 Where the reference holds an x, the check lets the netlist take any value
 there, because the RTL gives none. ``rx-ingest`` has two clocks, so its
 proof leaves out the check for glitches on clocks and resets, and
 crossings between the clocks are covered by the constraints alone. The
-check fails as it should on a copy of the routed ``ax-ingest`` netlist
-with one AND gate changed to an OR gate, and likewise on such a copy of
-the routed ``fft`` netlist against the 16-point RTL.
+check fails as it should on three altered copies of routed netlists:
+``ax-ingest`` with one AND gate changed to an OR gate, ``fft`` likewise
+against the 16-point RTL, and ``comb-square`` with one OR gate changed to
+an AND gate.
 
-The proofs of the fourteen later layouts ran beside their layouts on a
-machine loaded well past its eight cores, so their times are wall times
-under that load.
+The proofs of the sixteen later layouts ran on a machine loaded well past
+its eight cores, so their times are wall times under that load.
 
 5.5 Parts Not Laid Out
 ----------------------
 
-The two stages of the combiner are above 40,000 cells even alone, so they
-have not been laid out. The lanes of stage 1 and the lane selection of
-stage 2 are written inside the stage modules, so the stages cannot be
-split further without a change to the RTL. Their
-cells synthesized alone at the layout size are given below.
+Stage 1 of the combiner and the rest of stage 2 are above 40,000 cells
+even alone, so they have not been laid out. Stage 1 instantiates no
+module. Its 64 accumulation lanes are written in a generate loop of the
+stage module, so it cannot be split along a module boundary without a
+change to the RTL. In stage 2 the squaring and float lanes are modules
+and are laid out (section 5.1), but the selection of the lanes of stage 1
+for the trials, the 64 trial adders and the tree that picks the largest
+statistic are written in the stage module itself. With the two lane
+modules kept as black boxes, that rest is still above 40,000 cells. The
+cells synthesized at the layout size are given below.
 
-.. table:: Combiner stages above 40,000 cells at the layout size
+.. table:: Combiner parts above 40,000 cells at the layout size
 
-   ============= ======== =================================================
-   Part          Cells    Reason for the size
-   ============= ======== =================================================
-   comb-stage1   99,817   64 accumulation lanes
-   comb-stage2   281,909  64 squaring lanes and the selection of 64 of the
-                          lanes of stage 1 for them, each cycle
-   ============= ======== =================================================
+   ================ ======== ===============================================
+   Part             Cells    Contents
+   ================ ======== ===============================================
+   comb-stage1      99,817   64 accumulation lanes
+   comb-stage2-rest 100,576  Selection of 64 of the lanes of stage 1 each
+                             cycle, 64 trial adders and the tree of the
+                             largest statistic
+   comb-stage2      281,909  The rest of stage 2 and 64 instances of each
+                             lane module
+   ================ ======== ===============================================
 
-The cells were counted by ``make pnr-synth-comb-stage1`` and ``make
-pnr-synth-comb-stage2``. The units have not been assembled into a layout
-of a whole build, so the wires between units, and between the parts of
-``u_xmul`` and ``u_comb``, are not timed. Each end of such a wire is timed
-against the port delays of section 2.1 alone.
+The cells were counted by ``make pnr-synth-comb-stage1``, ``make
+pnr-synth-comb-stage2-rest`` and ``make pnr-synth-comb-stage2``. The count
+of the rest leaves out its 128 black boxes. The units have not been
+assembled into a layout of a whole build, so the wires between units, and
+between the parts of ``u_xmul`` and ``u_comb``, are not timed. Each end of
+such a wire is timed against the port delays of section 2.1 alone.
 
 5.6 Netlist Simulation
 ----------------------
