@@ -444,8 +444,8 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
    ========= ======== ===================================================
    u_fft     155,938  The whole unit at N = 16 (``fft``)
    u_xmul    60,226   Each of its seven parts alone, at the layout size
-   u_comb    443,368  Six of its eight parts and one lane of each of the
-                      two lane modules of stage 2 alone, at the layout size
+   u_comb    443,368  Six of its eight parts and one instance of each
+                      lane module of stage 2, alone at the layout size
    ========= ======== ===================================================
 
 The FFT is written in terms of N, and ``SBK_LAYOUT_SMALL_FFT`` sets N =
