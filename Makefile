@@ -206,8 +206,9 @@ $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 # with pnr/config.mk and syn/sbk.sdc. The data path units are the same RTL
 # in both builds and are laid out once. The FFT runs at 16 points, where it
 # falls below 40,000 cells. The spectrum multiplier and the combiner have
-# no such size, so their parts are laid out one by one. The two combiner
-# stages stay above 40,000 cells, so pnr leaves them and the whole units
+# no such size, so their parts are laid out one by one, and stage 2 of the
+# combiner by one squaring lane and one float lane. Stage 1 and the rest of
+# stage 2 stay above 40,000 cells, so pnr leaves them and the whole units
 # out.
 PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     rx-sched ax-sched rx-regs ax-regs \
@@ -215,8 +216,8 @@ PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     xmul-feed xmul-spectrum xmul-code xmul-sequencer \
                     xmul-queue xmul-window xmul-interlock \
                     comb-control comb-full comb-operands comb-order \
-                    comb-noise comb-planes
-LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2
+                    comb-noise comb-planes comb-square comb-float
+LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2 comb-stage2-rest
 LAYOUTS          := $(PNR_LAYOUTS) $(LARGE_LAYOUTS)
 ax-ingest.top    := sbk_ingest_ax
 ax-ingest.files  := rtl/sbk_ax.f
@@ -256,6 +257,12 @@ comb-noise.top     := sbk_comb_noise
 comb-planes.top    := sbk_comb_planes
 comb-stage1.top    := sbk_comb_stage1
 comb-stage2.top    := sbk_comb_stage2
+comb-square.top    := sbk_comb_square
+comb-float.top     := sbk_comb_float
+
+# Stage 2 without its lanes, which are laid out above
+comb-stage2-rest.top   := sbk_comb_stage2
+comb-stage2-rest.boxes := sbk_comb_square sbk_comb_float
 
 # The control part and the operand part have 4,273 and 4,832 pins, more
 # than the edge of a die at 40 % utilization takes.
@@ -287,7 +294,7 @@ pnr-eq: $(foreach l,$(PNR_LAYOUTS),pnr-eq-$(l))
 
 $(foreach l,$(LAYOUTS),pnr-synth-$(l)): pnr-synth-%: FORCE
 	@rm -rf $(PNR_DIR)/$*/synth && mkdir -p $(PNR_DIR)/$*/synth
-	$(call synth_cmd,$($*.top),$(call layout_files,$*),$(SYNTH_SDC),$(PNR_DIR)/$*/synth,,$(call layout_resets,$*),$($*.crossing),$(SYNTH_LIBS),$(call layout_defines,$*),$($*.params),$(PNR_DIR)/$*/synth/stages) || \
+	$(call synth_cmd,$($*.top),$(call layout_files,$*),$(SYNTH_SDC),$(PNR_DIR)/$*/synth,,$(call layout_resets,$*),$($*.crossing),$(SYNTH_LIBS),$(call layout_defines,$*),$($*.params),$(PNR_DIR)/$*/synth/stages,,$($*.boxes)) || \
 	  { tail -n 20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
 
 $(foreach l,$(LAYOUTS),pnr-$(l)): pnr-%: pnr-synth-%
@@ -321,7 +328,7 @@ $(foreach l,$(LAYOUTS),pnr-report-$(l)): pnr-report-%: FORCE
 	@$(call pnr_report_cmd,$(PNR_DIR)/$*/flow,$($*.top),$*) | tee $(PNR_DIR)/$*/summary.txt
 
 $(foreach l,$(LAYOUTS),pnr-eq-$(l)): pnr-eq-%: FORCE
-	$(call eq_cmd,$($*.top),$(call layout_files,$*),$(PNR_DIR)/$*,$(call layout_defines,$*),$($*.params))
+	$(call eq_cmd,$($*.top),$(call layout_files,$*),$(PNR_DIR)/$*,$(call layout_defines,$*),$($*.params),$($*.boxes))
 
 # =============================================================================
 # Housekeeping

@@ -162,8 +162,9 @@ SYN_THREADS      ?= $(NPROC)
 # The script writes the netlist and the raw reports into OUT, and the run's
 # messages go to OUT/synth.log, where the report step finds the estimate.
 # A run for layout also names the parameters of its top and the folder of
-# the inner stages that guide the equivalence check.
-# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES,PARAMETERS,STAGES,PARTS)
+# the inner stages that guide the equivalence check, and may name modules
+# that stay black boxes.
+# $(call synth_cmd,TOP,FILES.f,SDC,OUT,UNITS,RESETS,CROSSING,LIBS,DEFINES,PARAMETERS,STAGES,PARTS,BOXES)
 synth_cmd = $(SYN) $(SYN_SCRIPT) \
   top=$(1) \
   files=$(2) \
@@ -176,6 +177,7 @@ synth_cmd = $(SYN) $(SYN_SCRIPT) \
   "libs=$(8)" \
   "defines=$(9)" \
   "parameters=$(10)" \
+  "boxes=$(13)" \
   stages=$(11) \
   threads=$(SYN_THREADS) \
   > $(4)/synth.log 2>&1
@@ -267,8 +269,8 @@ EQ_BUDGET_S      ?= 3000
 
 # The reference, the routed netlist and the job go to DIR/eq, and the check
 # runs in DIR, because the checker refuses inputs in its own folder.
-# $(call eq_cmd,TOP,FILES.f,DIR,DEFINES,PARAMETERS)
-eq_cmd = $(PNR_NICE) bash $(EQ_SCRIPT) $(1) $(2) $(3) "$(4)" "$(5)" "$(SYNTH_LIBS)" $(EQ_BUDGET_S)
+# $(call eq_cmd,TOP,FILES.f,DIR,DEFINES,PARAMETERS,BOXES)
+eq_cmd = $(PNR_NICE) bash $(EQ_SCRIPT) $(1) $(2) $(3) "$(4)" "$(5)" "$(SYNTH_LIBS)" $(EQ_BUDGET_S) "$(6)"
 
 # Tools that lint, elab and test need, and every version line
 CI_TOOLS         := $(SIM) $(SYN) $(VERILATOR) $(SLANG) sby yosys
