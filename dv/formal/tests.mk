@@ -82,6 +82,17 @@ $(call formal_test,sched_queue,owner)
 $(call formal_test,sched_queue,flush)
 
 # =============================================================================
+# Result rings, both builds
+# =============================================================================
+
+$(call formal_test,regs_ring,rx_order)
+$(call formal_test,regs_ring,rx_entry)
+$(call formal_test,regs_ring,ax_order)
+$(call formal_test,regs_ring,ax_entry)
+$(call formal_test,regs_ring,rx_reach)
+$(call formal_test,regs_ring,ax_reach)
+
+# =============================================================================
 # Peak unit kill filter, one context unbounded, four contexts to 12 cycles
 # =============================================================================
 
