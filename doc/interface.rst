@@ -211,7 +211,8 @@ they read as 0 and writes to CAPTURE complete with PSLVERR.
 
 Slot states are 0 free, 1 capturing and 2 valid. A capture write starts a
 capture into the named slots for the named context. It completes with
-PSLVERR when a named slot is not free or the front end is not linked. A
+PSLVERR when a named slot is not free, when another capture is still in
+progress or when the front end is not linked. A
 release write frees the named slots when the named context owns them and no
 allocated queue entry names them, and completes with PSLVERR otherwise. The front-end count is the number of
 samples seen on ``fe_valid`` since the front-end reset ended.

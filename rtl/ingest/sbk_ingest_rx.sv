@@ -149,7 +149,7 @@ module sbk_ingest_rx
   assign command = capture.valid && !capture.done;
 
   always_comb begin
-    start_ok   = core_linked && (capture.slots != 2'b00);
+    start_ok   = core_linked && !capture_active && (capture.slots != 2'b00);
     release_ok = capture.slots != 2'b00;
     for (int s = 0; s < SLOTS; s++) begin
       if (capture.slots[s]) begin
