@@ -64,6 +64,13 @@ $(call formal_test,ingest_ax,order)
 $(call formal_test,ingest_ax,reach)
 
 # =============================================================================
+# Snapshot slot owners, receiver build
+# =============================================================================
+
+$(call formal_test,ingest_rx,owner)
+$(call formal_test,ingest_rx,reach)
+
+# =============================================================================
 # Scheduler job engine
 # =============================================================================
 
