@@ -65,6 +65,7 @@ class sbk_test_runner;
       "reset_capture":   test_reset_capture();
       "reset_midjob":    test_reset_midjob();
       "joined_capture":  test_joined_capture();
+      "capture_overlap": test_capture_overlap();
       "submit_refusals": test_submit_refusals();
       "axi_error":       test_axi_error();
       "bin_interval":    test_bin_interval();
@@ -740,6 +741,40 @@ class sbk_test_runner;
     cfg.w0 = 14'((job.truth.phase - $urandom_range(width - 3, 2) + NP) % NP);
     env.submit_job(job);
     env.wait_records(1);
+  endtask
+
+  // ===========================================================================
+  // A capture and a release while another context's capture runs
+  // ===========================================================================
+
+  task automatic test_capture_overlap();
+    sbk_job_cfg      cfg;
+    longint unsigned count_at_write;
+    int              owner_ctx;
+    int              other_ctx;
+
+    if (offload) $fatal(1, "capture_overlap runs in the receiver build");
+    owner_ctx = $urandom_range(CTX - 1, 0);
+    other_ctx = (owner_ctx + $urandom_range(CTX - 1, 1)) % CTX;
+    cfg = l5_dual_cfg(4, LOG2_W_MIN, 1, 0.0);
+    env.fe.source = l5_signal(cfg, 0, default_cn0());
+    env.wait_linked(100000);
+
+    // slot 1 is free, but only one capture runs at a time
+    env.capture_write(owner_ctx, 2'b01, 1'b0, 1'b0, count_at_write);
+    env.capture_write(other_ctx, 2'b10, 1'b1, 1'b0, count_at_write);
+    slot_state_is(1, SLOT_FREE, "after a capture refused during another");
+    env.release_slots(other_ctx, 2'b01, 1'b1);
+    slot_state_is(0, SLOT_CAPTURING, "after a release by another context");
+
+    // the owner's release ends its capture and frees its slot alone
+    env.release_slots(owner_ctx, 2'b01, 1'b0);
+    slot_state_is(0, SLOT_FREE, "after its owner released it in mid-capture");
+    env.capture_write(other_ctx, 2'b10, 1'b0, 1'b0, count_at_write);
+    env.release_slots(owner_ctx, 2'b10, 1'b1);
+    slot_state_is(1, SLOT_CAPTURING, "after a release by another context");
+    env.release_slots(other_ctx, 2'b10, 1'b0);
+    slot_state_is(1, SLOT_FREE, "after its owner released it in mid-capture");
   endtask
 
   task automatic slot_state_is(int slot, int expected, string when);
