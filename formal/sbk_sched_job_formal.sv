@@ -100,20 +100,20 @@ module sbk_sched_job_formal
   // Environment
   // ===========================================================================
 
-  // Reset in the first cycle only. The caller begins a job only on an idle
-  // engine, issues only a ready slot, grants only a request, and preempts
-  // only a steady engine.
+  // Reset in the first cycle only. The caller begins a job of at least one
+  // bin only on an idle engine, issues only a ready slot, grants only a
+  // request, and preempts only a steady engine and never while it issues.
   logic started = 1'b0;
 
   always_ff @(posedge clk) started <= 1'b1;
 
   always_comb begin
     assume (rst_n == started);
-    if (begin_valid) assume (idle);
+    if (begin_valid) assume (idle && begin_desc.bin_count != '0);
     if (issue) assume (ready && !offer_pending);
     if (kill_grant) assume (kill_req);
     if (end_grant) assume (end_req);
-    if (preempt) assume (steady && !offer_pending);
+    if (preempt) assume (steady && !offer_pending && !issue);
     if (taken) assume (offer_pending);
   end
 
@@ -206,6 +206,15 @@ module sbk_sched_job_formal
   // Commits and stops
   // ===========================================================================
 
+  // One past the highest bin offered since the job began
+  logic [BIN_W:0] offered_top;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || begin_valid) offered_top <= '0;
+    else if (issue && !issue_noise && {1'b0, issue_bin} >= offered_top)
+      offered_top <= {1'b0, issue_bin} + 1'b1;
+  end
+
   // Bins the engine has taken as committed since the job began
   logic           noise_done;
   logic [BIN_W:0] committed;
@@ -244,6 +253,155 @@ module sbk_sched_job_formal
   // ===========================================================================
   // Properties
   // ===========================================================================
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // States are compared as numbers: 0 idle, 1 start, 2 run, 3 stop, 4 end
+  logic [2:0] state;
+
+  assign state = u_job.state;
+
+  // Top of the live range once the kills already asked for are granted
+  function automatic logic [BIN_W:0] cut_high(input logic [BIN_W:0] low, input logic [BIN_W:0] high,
+                                              input logic whole, input logic [BIN_W-1:0] bin);
+    if (whole || {1'b0, bin} <= low) return low;
+    if ({1'b0, bin} < high) return {1'b0, bin};
+    return high;
+  endfunction
+
+  function automatic logic doomed(input logic [BIN_W-1:0] bin);
+    return bin >= u_job.issue_bin || (u_job.fail_pending && bin >= end_fail_bin);
+  endfunction
+
+  logic [BIN_W:0] pending_high;
+  logic           pending_empty;
+
+  always_comb begin
+    pending_high = live_high;
+    if (kill_req) pending_high = cut_high(live_low, pending_high, kill_whole, kill_bin);
+    if (u_job.staged_kill)
+      pending_high = cut_high(live_low, pending_high, u_job.staged_whole, u_job.staged_bin);
+    pending_empty = pending_high == live_low;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (state <= 3'd4);
+      if (state != 3'd0) assert (desc.bin_count != '0 && u_job.last_bin == desc.bin_count - BIN_W'(1));
+
+      // commit pointer against the counts
+      assert (noise_done == u_job.noise_committed);
+      assert (committed == {1'b0, u_job.commit_bin} + (BIN_W + 1)'(u_job.all_committed));
+      if (!u_job.noise_committed) assert (u_job.commit_bin == '0 && !u_job.all_committed);
+      if (u_job.all_committed) assert (u_job.commit_bin == u_job.last_bin);
+      if (state != 3'd0) assert (u_job.commit_bin <= u_job.last_bin);
+
+      // issue pointer
+      if (state == 3'd1)
+        assert (!u_job.noise_committed && u_job.issue_noise && u_job.issue_bin == '0 &&
+                !u_job.draining && !kill_req && !u_job.staged_kill && end_fail_bin == '0);
+      if (u_job.issue_noise) assert (u_job.issue_bin == '0 && !u_job.noise_committed);
+      if (state != 3'd0) assert (u_job.issue_bin <= desc.bin_count);
+      if (state != 3'd0) assert (offered_top <= {1'b0, desc.bin_count} && {1'b0, u_job.issue_bin} <= offered_top + 1'b1);
+      if (state == 3'd2 && u_job.noise_committed) assert (u_job.commit_bin <= u_job.issue_bin);
+      assert (committed <= offered_top && live_high <= offered_top);
+
+      // live work against the pointers
+      assert (live_low <= live_high && live_high <= {1'b0, desc.bin_count});
+      if (noise_live) assert (!u_job.noise_committed && !u_job.issue_noise);
+      if (!pending_empty) assert (pending_high <= {1'b0, u_job.issue_bin} && live_low == committed);
+      if (state != 3'd2 && state != 3'd3)
+        assert (!offer_pending && !noise_live && live_low == live_high && !kill_req &&
+                !u_job.staged_kill && !u_job.draining);
+      if (kill_req || u_job.staged_kill) assert (u_job.draining);
+      if (offer_pending && !offered_noise) begin
+        assert (offered_bin < desc.bin_count && {1'b0, offered_bin} < offered_top);
+        if (u_job.fail_pending && offered_bin >= end_fail_bin) assert (u_job.draining);
+        if (u_job.draining) assert (u_job.cover_whole || u_job.cover_bin <= offered_bin);
+        else assert (offered_bin + BIN_W'(1) == u_job.issue_bin &&
+                     (pending_empty ? {1'b0, offered_bin} == committed
+                                    : pending_high == {1'b0, offered_bin}));
+      end
+      if (state == 3'd3) begin
+        assert (u_job.draining && u_job.cover_whole);
+        assert ((kill_req && kill_whole) || (u_job.staged_kill && u_job.staged_whole) ||
+                (!noise_live && live_low == live_high));
+      end
+      if (state == 3'd2)
+        assert (!(kill_req && kill_whole) && !(u_job.staged_kill && u_job.staged_whole) &&
+                !(u_job.draining && u_job.cover_whole));
+      if (state == 3'd2 && u_job.all_committed) assert (u_job.issue_bin == desc.bin_count);
+      if (state == 3'd2) begin
+        // Cut bins lie at or above the issue pointer, or past a read error,
+        // so none of them can commit before its kill is granted
+        if (kill_req) assert (u_job.commit_bin <= kill_bin && doomed(kill_bin));
+        if (u_job.staged_kill) assert (u_job.commit_bin <= u_job.staged_bin && doomed(u_job.staged_bin));
+        if (u_job.draining) assert (u_job.commit_bin <= u_job.cover_bin && doomed(u_job.cover_bin));
+        // Work at or above the issue pointer is left only by a discard,
+        // which moved the pointer back to the discarded bin
+        if (live_high > {1'b0, u_job.issue_bin} && live_low != live_high && u_job.noise_committed)
+          assert (u_job.issue_bin == u_job.commit_bin && live_low > {1'b0, u_job.commit_bin});
+        if (offer_pending && !offered_noise && offered_bin >= u_job.issue_bin)
+          assert (u_job.draining &&
+                  (u_job.issue_noise ||
+                   (u_job.noise_committed && u_job.issue_bin == u_job.commit_bin &&
+                    offered_bin > u_job.commit_bin &&
+                    (live_low > {1'b0, u_job.commit_bin} || live_low == live_high))));
+        // Live work reaches up to the issue pointer, unless a kill cut it
+        if (!pending_empty)
+          assert (pending_high + (BIN_W + 1)'(offer_pending && !offered_noise) ==
+                  {1'b0, u_job.issue_bin} || pending_high < live_high ||
+                  (u_job.fail_pending && pending_high == {1'b0, end_fail_bin}));
+        // No bin reports before the noise pass, so its bins are all live
+        if (noise_live) begin
+          if (!pending_empty) assert (live_low == '0);
+          if (live_low != live_high) assert (live_high <= {1'b0, u_job.issue_bin});
+          if (pending_empty)
+            assert (u_job.issue_bin == BIN_W'(offer_pending && !offered_noise && offered_bin < u_job.issue_bin) ||
+                    (u_job.fail_pending && end_fail_bin == '0));
+        end
+        // With no live work every bin below the issue pointer has committed,
+        // but for a discarded bin waiting to run again and a failing bin
+        if (pending_empty && u_job.noise_committed)
+          assert ({1'b0, u_job.issue_bin} == committed +
+                  (BIN_W + 1)'(offer_pending && !offered_noise && offered_bin < u_job.issue_bin) ||
+                  u_job.issue_bin == u_job.commit_bin ||
+                  (u_job.fail_pending && committed == {1'b0, end_fail_bin}));
+      end
+      // Bins reported without a commit were discarded or failed, and a
+      // discarded bin runs again before any later one
+      if (state == 3'd2) assert (live_low >= committed);
+      if (state == 3'd2 && live_low > committed)
+        assert (pending_empty &&
+                (u_job.fail_pending || u_job.issue_noise || (offer_pending && offered_noise) ||
+                 u_job.issue_bin == u_job.commit_bin ||
+                 (offer_pending && offered_bin == u_job.commit_bin &&
+                  u_job.issue_bin == u_job.commit_bin + BIN_W'(1))));
+      if (u_job.fail_pending) assert (pending_empty || pending_high <= {1'b0, end_fail_bin});
+      if (state == 3'd2 && !u_job.noise_committed && !u_job.issue_noise)
+        assert (noise_live || (offer_pending && offered_noise && u_job.issue_bin == '0 && pending_empty));
+      if (offer_pending && offered_noise)
+        assert (!noise_live && !u_job.noise_committed && !u_job.issue_noise && u_job.issue_bin == '0);
+      if (state == 3'd2 && offer_pending && offered_noise)
+        assert (!u_job.draining && live_low == live_high);
+
+      // end status and failing bin
+      if (state == 3'd1) assert (end_status == STATUS_OK && !u_job.fail_pending);
+      if (state == 3'd2)
+        assert (end_status == (u_job.fail_pending ? STATUS_AXI_ERROR : STATUS_OK));
+      if (state == 3'd2 && u_job.fail_pending)
+        assert (u_job.commit_bin <= end_fail_bin && end_fail_bin < desc.bin_count &&
+                !u_job.all_committed);
+      if ((state == 3'd3 || state == 3'd4) && end_status == STATUS_OK) assert (u_job.all_committed);
+      if ((state == 3'd3 || state == 3'd4) && end_status != STATUS_OK)
+        assert (committed == {1'b0, end_fail_bin} && !u_job.all_committed);
+      if (state >= 3'd3)
+        assert (end_status == STATUS_OK || end_status == STATUS_ABORTED ||
+                end_status == STATUS_TIMEOUT || end_status == STATUS_AXI_ERROR);
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
