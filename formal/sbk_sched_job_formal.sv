@@ -426,6 +426,12 @@ module sbk_sched_job_formal
       if (end_req && end_status != STATUS_OK) assert (committed == {1'b0, end_fail_bin});
 `endif
 `ifdef CHECK_PROGRESS
+      // The stop budget by state
+      if (state <= 3'd2) assert (!stopping && stop_wait == '0);
+      if (state == 3'd3) begin
+        assert (stopping && stop_wait <= 4'd4);
+        if (offer_pending) assert (stop_wait <= 4'd2);
+      end
       // A stopped job asks to end within STOP_LIMIT cycles of its own
       assert (stop_wait <= 4'(STOP_LIMIT));
 `endif
