@@ -10,8 +10,8 @@ progress
 
 [options]
 timeout 540
-mode bmc
-depth 24
+mode prove
+depth 4
 
 [engines]
 smtbmc bitwuzla
