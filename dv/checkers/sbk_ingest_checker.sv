@@ -62,7 +62,13 @@ module sbk_ingest_checker
   input logic [3:0]                             read_gray,
   input logic [1:0]                             store_write,
   input logic [1:0]                             store_read,
+  input logic                                   capture_valid,
+  input logic                                   capture_release,
+  input logic [CTX_W-1:0]                       capture_ctx,
+  input logic [1:0]                             capture_slots,
   input logic                                   capture_done,
+  input logic                                   capture_refused,
+  input logic                                   core_open,
   input sbk_slot_state_e [1:0]                  slot_state,
   input logic [1:0][CTX_W-1:0]                  slot_owner
 );
@@ -293,6 +299,45 @@ module sbk_ingest_checker
       else $error("sbk_ingest: slot %0d changed owner while held", slot);
     end
 
+    // A free slot is taken only by an accepted capture that names it, and a
+    // held slot is freed only by its owner's release or, while capturing,
+    // by the end of the link. Answers come in the cycle after the command.
+    logic command_before;
+    logic accepted;
+
+    always_ff @(posedge clk) command_before <= capture_valid && !capture_done;
+
+    assign accepted = capture_done && !capture_refused && command_before;
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_taken
+      assert_slot_taken :
+      assert property (
+        @(posedge clk) disable iff (!rst_n)
+        $past(slot_state[slot]) == SLOT_FREE && slot_state[slot] != SLOT_FREE |->
+            accepted && !$past(capture_release) && $past(capture_slots[slot]) &&
+            slot_owner[slot] == $past(capture_ctx)
+      )
+      else $error("sbk_ingest: slot %0d taken without a capture that names it", slot);
+
+      assert_slot_freed :
+      assert property (
+        @(posedge clk) disable iff (!rst_n)
+        $past(slot_state[slot]) != SLOT_FREE && slot_state[slot] == SLOT_FREE |->
+            (accepted && $past(capture_release) && $past(capture_ctx) == $past(slot_owner[slot])) ||
+            (!$past(core_open) && $past(slot_state[slot]) == SLOT_CAPTURING)
+      )
+      else $error("sbk_ingest: slot %0d freed by a context that does not own it", slot);
+    end
+
+    // Slots still capturing belong to the one capture in progress
+    assert_one_capture :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      slot_state == {SLOT_CAPTURING, SLOT_CAPTURING} |-> slot_owner[0] == slot_owner[1]
+    )
+    else $error("sbk_ingest: both slots capturing for contexts %0d and %0d", slot_owner[0],
+                slot_owner[1]);
+
     assert_done_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) capture_done |=> !capture_done)
     else $error("sbk_ingest: capture done held");
@@ -354,7 +399,13 @@ bind sbk_ingest_rx sbk_ingest_checker #(
   .read_gray        (u_fifo.read_gray),
   .store_write      (write_busy),
   .store_read       (read_en),
+  .capture_valid    (capture.valid),
+  .capture_release  (capture.release_slots),
+  .capture_ctx      (capture.ctx),
+  .capture_slots    (capture.slots),
   .capture_done     (capture.done),
+  .capture_refused  (capture.refused),
+  .core_open        (core_open),
   .slot_state       (slot_state),
   .slot_owner       (slot_owner)
 );
@@ -411,7 +462,13 @@ bind sbk_ingest_ax sbk_ingest_checker #(
   .read_gray        ('0),
   .store_write      ('0),
   .store_read       ('0),
+  .capture_valid    (1'b0),
+  .capture_release  (1'b0),
+  .capture_ctx      ('0),
+  .capture_slots    ('0),
   .capture_done     (1'b0),
+  .capture_refused  (1'b0),
+  .core_open        (1'b0),
   .slot_state       ({2{SLOT_FREE}}),
   .slot_owner       ('0)
 );

@@ -45,7 +45,10 @@ module sbk_regs_checker
     input logic [CTX_W-1:0]                   start_ctx,
     input logic [  CTX-1:0]                   parked,
     input logic [CTX_W-1:0]                   ring_ctx,
+    input logic                               ring_from_park,
     input logic [JOB_W-1:0]                   ring_job,
+    input logic                               ring_word_write,
+    input logic [RING_RX_ADDR_W-1:0]          ring_word_addr,
     input logic                               ring_fire,
     input logic                               ring_failed,
     input logic                               sums_ready,
@@ -302,6 +305,71 @@ module sbk_regs_checker
     else $error("sbk_regs: context %0d head moved without a written record", c);
   end
 
+  // Records taken off the port are written or parked, and none twice
+  logic [CTX-1:0][JOB_W-1:0] records_taken;
+  logic [CTX-1:0][JOB_W-1:0] records_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      records_taken   <= '0;
+      records_written <= '0;
+    end else begin
+      if (record_valid && record_ready) records_taken[record_ctx] <= records_taken[record_ctx] + 1'b1;
+      if (ring_fire) records_written[ring_ctx] <= records_written[ring_ctx] + 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < CTX; c++) begin : g_kept
+    assert_record_kept :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      records_taken[c] == records_written[c] + JOB_W'(parked[c]) +
+          JOB_W'(ring_busy && ring_from_park && ring_ctx == CTX_W'(c))
+    )
+    else $error("sbk_regs: context %0d has %0d records taken and %0d written", c, records_taken[c],
+                records_written[c]);
+  end
+
+  // On-chip rings: every word of the entry that the head names is written
+  // once, in order, before the record ends
+  if (RECEIVER) begin : g_words
+
+    localparam int WORD_COUNT_W = RING_WORD_IDX_W + 1;
+
+    logic [RING_RX_LOG2_MAX-1:0] word_entry;
+    logic [    WORD_COUNT_W-1:0] words_written;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        word_entry    <= '0;
+        words_written <= '0;
+      end else if (ring_start) begin
+        word_entry    <= RING_RX_LOG2_MAX'(ring_head[start_ctx] &
+                                           RING_COUNT_W'(entries(size_used[start_ctx]) - 1));
+        words_written <= '0;
+      end else if (ring_word_write) begin
+        words_written <= words_written + 1'b1;
+      end
+    end
+
+    assert_ring_words :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ring_word_write |-> ring_busy && words_written < WORD_COUNT_W'(RECORD_WORDS) &&
+          ring_word_addr == {ring_ctx, word_entry, words_written[RING_WORD_IDX_W-1:0]}
+    )
+    else $error("sbk_regs: ring word written at 0x%03h, word %0d of the record", ring_word_addr,
+                words_written);
+
+    assert_ring_words_done :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ring_fire |-> words_written == WORD_COUNT_W'(RECORD_WORDS)
+    )
+    else $error("sbk_regs: ring record ended after %0d words", words_written);
+
+  end
+
   // A base or size write during a ring write moves the entry address that
   // the burst is compared with, so that check waits for the next record.
   logic geometry_changed;
@@ -490,7 +558,15 @@ bind sbk_regs sbk_regs_checker #(
     .start_ctx(start_ctx),
     .parked(parked),
     .ring_ctx(ring_ctx),
+    .ring_from_park(ring_from_park),
     .ring_job(write_record.job),
+`ifdef SBK_TB_RX
+    .ring_word_write(g_ring_rx.u_ring.write_fire),
+    .ring_word_addr(g_ring_rx.u_ring.ram_addr),
+`else
+    .ring_word_write(1'b0),
+    .ring_word_addr('0),
+`endif
     .ring_fire(record_fire),
     .ring_failed(ring_failed),
     .sums_ready(u_counters.sum_phase == 3'd4),
