@@ -14,7 +14,7 @@ ax_reach
 prove: mode prove
 prove: depth 4
 rx_reach: mode cover
-rx_reach: depth 44
+rx_reach: depth 42
 ax_reach: mode cover
 ax_reach: depth 30
 timeout 540
@@ -33,6 +33,8 @@ prep -top sbk_regs_ring_formal
 ax_order: cutpoint sbk_regs_ring_formal/u_regs.g_ring_ax.u_ring.quiet_count
 ax_entry: cutpoint sbk_regs_ring_formal/u_regs.g_ring_ax.u_ring.quiet_count
 ax_reach: cutpoint sbk_regs_ring_formal/u_regs.g_ring_ax.u_ring.quiet_count
+rx_reach: chformal -assert2assume
+ax_reach: chformal -assert2assume
 opt_clean
 
 [files]
