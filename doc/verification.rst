@@ -731,9 +731,40 @@ where a property or an invariant names internal state.
 
 The FIFO proof assumes one reset of both domains at power-on. The AXI
 proofs start after the read drain and use an in-order slave with request
-counts from 1 to 4,095. The job engine proofs take the engine alone, with
-an environment that takes offered commands at any later cycle, reports
-live work in order once and drops killed work at the grant.
+counts from 1 to 4,095.
+
+The job engine proofs take the engine alone, with an environment that
+takes offered commands at any later cycle, reports live work in order once
+and drops killed work at the grant. Jobs have at least one bin, as the
+descriptor check ensures, and a preemption never comes in a cycle in which
+the engine issues, because the scheduler preempts only a waiting slot and
+issues only when no slot waits. Auxiliary invariants tie the range of live
+bins, the noise pass and the command on offer to the engine's issue and
+commit pointers, its failing bin, its drain flag and its staged and
+requested kills. A kill that has not been granted cuts only bins at or
+above the issue pointer or past a read error, so none of them commits
+first. The stop count is bounded by the engine state. With these
+invariants k-induction closes at depth 4 for all four tasks.
+
+The ring proofs take the whole ``sbk_regs`` of each build with the
+register port, the scheduler's answers and the write response channel
+free, so software may write any register in any cycle, RING_TAIL, RING_SIZE
+and RING_BASE included. The record port holds a record until it is taken,
+and each context's records come in job order, which
+``formal_sched_queue_order`` proves for the scheduler. The ring RAM is
+replaced by a stand-in without contents, because the proofs look at its
+addresses, enables and staged words only. The AXI slave answers a burst
+once, after its address and its last beat, and the writer's quiet period
+after reset is a cut point. The harness counts each context's records taken
+off the port and written, and keeps the entry, base and progress of the
+write in flight. Invariants tie these to the park flags, the writer's state
+and the staged word, so k-induction closes at depth 4.
+
+The slot proof takes ``sbk_ingest_rx`` with the front end on the core
+clock. The link state, the FIFO's empty flag and the slot word count are
+cut points, so samples arrive, slots fill and the link drops in any cycle.
+A capture command is held until its answer. An invariant ties the slots
+still capturing to the one capture in progress.
 
 The queue proofs take the whole scheduler at the layout size with four
 contexts of four entries. The job engines' outputs are cut points, held to
@@ -769,70 +800,105 @@ Every proof, its engine and its result are listed in the following table.
 A proof is unbounded when it holds from every reachable state. A bounded
 proof holds for the stated number of cycles from reset. The run times are
 the wall-clock times that ``make formal`` reported for each proof on the
-8-core machine while other jobs kept it loaded far beyond its cores, so on
-an idle machine they are shorter. The whole target took 9.5 minutes there.
-Every proof is given 540 s.
+8-core machine while other jobs kept it at a load average of 50 to 80, so on
+an idle machine they are shorter. Every proof is given 540 s. The whole
+target took 13.8 minutes there, and three proofs reached their limit
+(``formal_async_fifo_order``, ``formal_ingest_ax_order`` and
+``formal_sched_queue_owner``). Run again three at a time they passed, and
+their times below are from that run. The two ring cover tasks were
+shortened after the full run, and their times are from a run of the two
+together.
 
 .. table:: Formal proofs
 
    =========================== ============================================ ============ =================== ======
    Test                        Property                                     Engine       Result              Time
    =========================== ============================================ ============ =================== ======
-   formal_async_fifo_order     Sample FIFO at depth 4 with both clocks      abc pdr      Unbounded           503 s
+   formal_async_fifo_order     Sample FIFO at depth 4 with both clocks      abc pdr      Unbounded           311 s
                                free: level at most the depth, no push when
                                full, no pop when empty, samples leave in
                                push order
-   formal_async_fifo_progress  A stored sample is visible within 3 core     abc pdr      Unbounded           101 s
+   formal_async_fifo_progress  A stored sample is visible within 3 core     abc pdr      Unbounded           77 s
                                edges, and freed room within 3 front-end
                                edges
    formal_async_fifo_gray      Each Gray pointer changes at most one bit    abc pdr      Unbounded           21 s
                                per edge of its clock
-   formal_peak_insert_sorted   The insertion keeps the peak list sorted     bitwuzla     Complete, one       103 s
+   formal_peak_insert_sorted   The insertion keeps the peak list sorted     bitwuzla     Complete, one       87 s
                                                                                          combinational step
-   formal_peak_insert_apart    No entry of the new list neighbours the      bitwuzla     Complete            18 s
+   formal_peak_insert_apart    No entry of the new list neighbours the      bitwuzla     Complete            20 s
                                inserted candidate
-   formal_peak_insert_route    Every entry is routed from one source, once  bitwuzla     Complete            59 s
-   formal_peak_insert_content  Only weaker neighbours are removed, and the  bitwuzla     Complete            32 s
+   formal_peak_insert_route    Every entry is routed from one source, once  bitwuzla     Complete            54 s
+   formal_peak_insert_content  Only weaker neighbours are removed, and the  bitwuzla     Complete            34 s
                                list keeps the strongest results
-   formal_ingest_ax_slots      At most 16 landing slots are held, bursts in yices,       Unbounded           21 s
+   formal_ingest_ax_slots      At most 16 landing slots are held, bursts in yices,       Unbounded           19 s
                                flight match the AXI slave, and a slot is    k-induction
                                freed only after it has landed               depth 8
-   formal_ingest_ax_order      Every landing and delivered beat belongs to  abc bmc3     Bounded, 28 cycles  459 s
+   formal_ingest_ax_order      Every landing and delivered beat belongs to  abc bmc3     Bounded, 28 cycles  229 s
                                the request that issued its burst
-   formal_ingest_ax_reach      Cover: a second request delivers, a killed   yices        All 4 reached       34 s
+   formal_ingest_ax_reach      Cover: a second request delivers, a killed   yices        All 4 reached       29 s
                                request is popped, 8 slots held, an error                 within 28 cycles
                                beat lands
-   formal_sched_job_end        A job engine ends its job with no kill       bitwuzla     Bounded, 24 cycles  260 s
-                               pending, no command on offer and no work
-                               alive at or above its failing bin
-   formal_sched_job_issue      A slot is offered only with no kill pending  bitwuzla     Bounded, 24 cycles  160 s
-                               and within the job's bins, and the last-bin
-                               flag names the last bin
-   formal_sched_job_commit     Bins commit after the noise pass, in index   bitwuzla     Bounded, 24 cycles  171 s
-                               order and once each, and the record's fail
-                               bin is the number of bins committed
-   formal_sched_job_progress   An abort, a timeout or a noise-pass read     bitwuzla     Bounded, 24 cycles  91 s
-                               error raises the end request within 8 of the
-                               engine's own cycles
-   formal_sched_queue_order    Each context's records name its accepted     bitwuzla,    Unbounded           360 s
+   formal_sched_job_end        A job engine ends its job with no kill       bitwuzla,    Unbounded           172 s
+                               pending, no command on offer and no work     k-induction
+                               alive at or above its failing bin            depth 4
+   formal_sched_job_issue      A slot is offered only with no kill pending  bitwuzla,    Unbounded           161 s
+                               and within the job's bins, and the last-bin  k-induction
+                               flag names the last bin                      depth 4
+   formal_sched_job_commit     Bins commit after the noise pass, in index   bitwuzla,    Unbounded           154 s
+                               order and once each, and the record's fail   k-induction
+                               bin is the number of bins committed          depth 4
+   formal_sched_job_progress   An abort, a timeout or a noise-pass read     bitwuzla,    Unbounded           170 s
+                               error raises the end request within 8 of the k-induction
+                               engine's own cycles                          depth 4
+   formal_sched_queue_order    Each context's records name its accepted     bitwuzla,    Unbounded           432 s
                                jobs in acceptance order, once each, one     k-induction
                                record in flight per context, and a job      depth 4
                                begins only on an idle engine
-   formal_sched_queue_depth    A context holds at most 4 entries, and the   bitwuzla,    Unbounded           363 s
+   formal_sched_queue_depth    A context holds at most 4 entries, and the   bitwuzla,    Unbounded           488 s
                                reported count is accepted minus freed       k-induction
                                                                             depth 4
-   formal_sched_queue_owner    The busy code sets and slots are exactly     bitwuzla,    Unbounded           407 s
+   formal_sched_queue_owner    The busy code sets and slots are exactly     bitwuzla,    Unbounded           353 s
                                those named by accepted jobs whose records   k-induction
                                are not yet freed                            depth 4
-   formal_sched_queue_flush    A flushed record names a job of its own      bitwuzla,    Unbounded           304 s
+   formal_sched_queue_flush    A flushed record names a job of its own      bitwuzla,    Unbounded           507 s
                                context accepted before that context's last  k-induction
                                abort                                        depth 4
-   formal_peak_filter_prove    The peak unit's kill filter drops a result   bitwuzla,    Unbounded
+   formal_ingest_rx_owner      A held snapshot slot keeps its owner, a      bitwuzla,    Unbounded           8 s
+                               free slot is taken only by an accepted       k-induction
+                               capture that names it, and a held slot is    depth 4
+                               freed only by its owner's release or by the
+                               end of the link while it is capturing
+   formal_ingest_rx_reach      Cover: a joined capture fills both slots, a  bitwuzla     All 4 reached       24 s
+                               release ends a capture, a capture is                      within 24 cycles
+                               refused during another, a valid slot is
+                               released
+   formal_regs_ring_rx_order   On-chip rings: each context's records reach  bitwuzla,    Unbounded           69 s
+                               its ring in job order, and every record      k-induction
+                               taken off the port is written or parked,     depth 4
+                               once
+   formal_regs_ring_rx_entry   On-chip rings: a write starts only on a free bitwuzla,    Unbounded           84 s
+                               entry, the one the head names, writes each   k-induction
+                               of its 32 words once and in order, and the   depth 4
+                               head moves by one per written record
+   formal_regs_ring_ax_order   As ``rx_order`` for the AXI ring writer      bitwuzla,    Unbounded           89 s
+                                                                            k-induction
+                                                                            depth 4
+   formal_regs_ring_ax_entry   AXI ring writer: a write starts only on a    bitwuzla,    Unbounded           99 s
+                               free entry, sends one burst at the entry's   k-induction
+                               address with 8 beats and the last flag on    depth 4
+                               the eighth, ends only after its response,
+                               and the head moves by one per written record
+   formal_regs_ring_rx_reach   Cover: a parked record is written, and a     bitwuzla     All 2 reached       219 s
+                               ring read holds a staged word                             within 42 cycles
+   formal_regs_ring_ax_reach   Cover: a parked record is written, a second  bitwuzla     All 4 reached       161 s
+                               record of a context is written, a write                   within 30 cycles
+                               fails, and the data ends before the address
+   formal_peak_filter_prove    The peak unit's kill filter drops a result   bitwuzla,    Unbounded           122 s
                                of one context exactly when a kill has cut   k-induction
                                its slot or a discard came before it, for    depth 8
                                any kills, discards, preemptions, job
                                starts and number wraps
-   formal_peak_filter_contexts The same with the other three contexts       bitwuzla     Bounded, 12 cycles
+   formal_peak_filter_contexts The same with the other three contexts       bitwuzla     Bounded, 12 cycles  110 s
                                taking any traffic
    =========================== ============================================ ============ =================== ======
 
@@ -847,27 +913,21 @@ waiting entries.
 7.3 Bounded proofs
 ------------------
 
-The job engine proofs stay bounded. The harness models the engine's live
-work as a range of bins that takes extend, reports shorten and kills cut,
-and induction needs invariants that tie this range to the engine's issue
-and commit pointers, its retry and deferred-error state and its staged
-kills, which are not yet written. Property-directed reachability did not
-converge on the end and issue tasks in 15 minutes. The depth of 24 cycles
-keeps each run well within its time limit. How much of a job fits in 24
-cycles is not measured by a cover trace, so longer jobs are left to
-simulation and to ``sbk_sched_job_checker``.
-
 The task ``apart_list`` of ``formal/peak_insert.sby`` checks every pair of
 the new peak list directly. It is not run by ``make formal``, because it did
 not finish in 300 s. The tasks ``apart`` and ``route`` together with the
 well-formed input list cover the same property.
 
 The beat order proof stays bounded at 28 cycles. Induction needs the
-reader's sample accounting (remaining samples against the bursts still to
-land), which the harness does not model. Even the landing half needs it,
-because a request is popped once its data is done, which is safe only
-while no later slot of that request is held. Property-directed
-reachability did not converge in 15 minutes. The cover
+reader's sample accounting, because a request is popped once its data is
+done, which is safe only while no later slot of that request is held. The
+invariants were written: held slots name live requests in issue order,
+each slot keeps the number of its request, and a live request that is not
+killed holds exactly the slots that its remaining samples need, counting
+the bursts still to issue. With them neither bitwuzla nor yices finished
+the induction step in 540 s at depths 1 to 4, and property-directed
+reachability proved 4 of its outputs and timed out on the rest, all on the
+loaded machine, so the invariants are not part of the harness. The cover
 task ``formal_ingest_ax_reach`` shows that 28 cycles reach a delivered beat
 of a second request, 8 held slots, a killed request and an error beat.
 
@@ -899,7 +959,11 @@ checkers and the properties that they carry are listed below.
                                   beat order on landing and delivery
                                   (``assert_land_order``, ``assert_read_order``),
                                   one owner per held snapshot slot
-                                  (``assert_slot_owner``)
+                                  (``assert_slot_owner``), slots taken only by an
+                                  accepted capture and freed only by their
+                                  owner (``assert_slot_taken``,
+                                  ``assert_slot_freed``), one capture in progress
+                                  (``assert_one_capture``)
    ``sbk_sched_job_checker``      Commit order, one noise commit, record counts
                                   and the stop bound of 8 engine cycles
    ``sbk_sched_checker``          Queue depth and count, record order, named code
@@ -909,12 +973,17 @@ checkers and the properties that they carry are listed below.
    ``sbk_regs_checker``           No code write or slot release on a set or slot
                                   that a queued job names, each record entering
                                   its ring once and in job order
-                                  (``assert_ring_order``), and the head moving
-                                  by one per written record (``assert_head_step``)
+                                  (``assert_ring_order``), every record taken off
+                                  the port written or parked (``assert_record_kept``),
+                                  a write only to a free entry
+                                  (``assert_start_room``), each word of an on-chip
+                                  entry written once and in order
+                                  (``assert_ring_words``, ``assert_ring_words_done``),
+                                  one burst at the entry's address
+                                  (``assert_aw_in_ring``, ``assert_burst_per_record``),
+                                  and the head moving by one per written record
+                                  (``assert_head_step``)
    ============================== =================================================
-
-The register unit's rings and the receiver's snapshot slots have no formal
-proof. Their rules are checked by these assertions in simulation only.
 
 8. Coverage
 ===========
