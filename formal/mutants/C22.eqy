@@ -62,6 +62,16 @@ opt_clean
 select -set state t:$*dff* %co:+[Q] w:* %i
 rename -hide w:* @state %d x:* %d
 
+# The partition of submit.code_busy is a plain OR of matched registers, but
+# the sat strategy times out on it, so its limit is short and the partitions
+# it leaves open go to PDR.
 [strategy sat]
 use sat
 depth 2
+timeout 60
+
+[strategy pdr]
+use sby
+depth 2
+engine abc pdr
+timeout 300
