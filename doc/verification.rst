@@ -698,16 +698,17 @@ follow. The job engines, the descriptor check and the queue RAM hold no
 changed line and are kept as the same black boxes on both sides.
 
 The proof splits into 513 partitions. Both partitions that read the
-changed register (``kill_whole_job`` and ``valid_late``) were proved, and
-so were 510 others, but the partition of ``submit.code_busy``, which
-holds none of the kill logic, stayed in the solver's first base case. A
-separate run of the same proof stopped at its 50-minute limit with that
-partition open for 22 minutes, and the run of ``make mutants`` was
-stopped with it open for 14 minutes. C22 is therefore undecided. It is
-listed in ``dv/mutants/open.tsv``, so ``make mutants`` still runs its proof
-for 600 s and reports it as a known issue when it stays undecided. A time
-limit on the ``sat`` strategy with a second strategy for that partition
-has not been tried.
+changed register (``kill_whole_job`` and ``valid_late``) are proved by the
+``sat`` strategy, and so are 510 others. The partition of
+``submit.code_busy`` holds none of the kill logic, only an OR of matched
+registers, but the ``sat`` strategy does not finish it. That strategy is
+therefore limited to 60 s per partition, and a second strategy runs
+property-directed reachability (``abc pdr``) on what it leaves open, which
+proves that partition in 2 s. With both, ``formal/mutants/eqy_mutant.sh
+C22`` proved C22 equivalent in 37 minutes of wall time and 19 minutes of
+CPU time, with three jobs on the loaded machine. ``make mutants`` was not
+run again, so the results table above still shows the run in which C22
+was undecided. C22 has left ``dv/mutants/open.tsv``.
 
 7. Formal Proofs
 ================
