@@ -275,6 +275,8 @@ software reads it from its result ring.
      - top_ax_sched_partition
    * - Receiver slots raced by a joined capture and by jobs naming foreign or invalid slots
      - top_rx_slot_race
+   * - A capture refused while another context's capture runs, and a release in mid-capture by another context and by the owner
+     - top_rx_capture_overlap
    * - Read error on the first burst of any bin with every context busy
      - top_ax_axi_error_busy, top_ax_axi_error_busy_s52
    * - Job end of one context waiting behind another context's ring write, with the next job queued
