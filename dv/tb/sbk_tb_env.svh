@@ -290,6 +290,7 @@ class sbk_env;
     truth_of(job, signal, signal_base, bin, phase, tier);
     job.truth.valid = 1'b1;
     job.truth.bin   = bin;
+    if (sb.script_prefix != "") job.truth.source = signal.describe(signal_base);
     job.truth.phase = int'(phase) % NP;
     expected_combination(job, signal, tier);
   endfunction

@@ -10,6 +10,7 @@ class sbk_scoreboard;
   int          records_checked;
   int          mismatches;
   int          truth_failures;
+  string       script_prefix;
 
   // ===========================================================================
   // Test plan cover points
@@ -36,6 +37,7 @@ class sbk_scoreboard;
   function new();
     cg_record = new();
     cg_submit = new();
+    if (!$value$plusargs("SBK_MODEL_SCRIPT=%s", script_prefix)) script_prefix = "";
   endfunction
 
   // ===========================================================================
@@ -127,6 +129,7 @@ class sbk_scoreboard;
 
     status = sbk_model_run_job(job.ctx, job.number);
     for (int w = 0; w < RECORD_WORDS; w++) job.expected[w] = sbk_model_record_word(w);
+    if (script_prefix != "") write_model_script(job, cfg, sets);
 
     // a failed read, an abort or a timeout ends the job at the failing bin
     // with the earlier bins committed
@@ -152,6 +155,34 @@ class sbk_scoreboard;
       if (!any && job.expected[0][31:24] == 0)
         `SBK_ERROR(("%s: the model retried no bin, so the configuration provokes no overflow", job.name));
     end
+  endfunction
+
+  // The model's own command-line driver reruns a job from this script, so a
+  // record can be predicted again outside the simulator
+  function void write_model_script(sbk_job job, sbk_job_cfg cfg, int sets[3]);
+    string path;
+    int    file;
+
+    path = $sformatf("%s_ctx%0d_job%0d.txt", script_prefix, job.ctx, job.number);
+    file = $fopen(path, "w");
+    if (file == 0) $fatal(1, "cannot write the model script %s", path);
+    $fdisplay(file, "# %s %s seed %0d ctx %0d job %0d", test_name, job.name, seed, job.ctx, job.number);
+    $fdisplay(file, "# %s", cfg.describe());
+    if (job.truth.valid) begin
+      $fdisplay(file, "# truth bin %0d phase %0d combination 0x%08h tolerance %0d",
+                job.truth.bin, job.truth.phase, job.truth.combination, job.truth.tolerance);
+      if (job.truth.source != "") $fdisplay(file, "%s", job.truth.source);
+    end
+    $fdisplay(file, "init %0d", LOG2_N);
+    foreach (sets[s])
+      for (int w = 0; w < CODE_SET_WORDS; w++)
+        $fdisplay(file, "code %0d %0d 0x%08h", sets[s], w, job.sets[sets[s]].word(w));
+    foreach (job.snapshot[i]) $fdisplay(file, "snap %0d 0x%02h", i, job.snapshot[i]);
+    for (int w = 0; w < DESC_WORDS; w++) $fdisplay(file, "desc %0d 0x%08h", w, cfg.word(w));
+    $fdisplay(file, "run %0d %0d", job.ctx, job.number);
+    $fdisplay(file, "record");
+    for (int b = 0; b < cfg.bin_count; b++) $fdisplay(file, "results %0d", b);
+    $fclose(file);
   endfunction
 
   // ===========================================================================

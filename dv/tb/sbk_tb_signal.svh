@@ -221,6 +221,22 @@ class sbk_signal;
     secondary_offset = tier;
   endfunction
 
+  // Noise-free parameters and chips as comment lines of a model script
+  function string describe(longint signal_base);
+    string text;
+    text = $sformatf({"# signal base %0d doppler %.17e code_doppler %.17e chip0 %.17e tier %0d ",
+                      "carrier_phase %.17e amplitude %.17e sigma %.17e data %0d pilot %0d ",
+                      "cw_amplitude %.17e cw_hz %.17e\n# nav "},
+                     signal_base, doppler_hz, code_doppler, chip0, secondary_offset, carrier_phase0,
+                     amplitude, noise_sigma, data_on, pilot_on, cw_amplitude, cw_hz);
+    foreach (nav[i]) text = {text, nav[i] ? "1" : "0"};
+    text = {text, "\n# data_code"};
+    for (int w = 0; w < CODE_SET_WORDS; w++) text = {text, $sformatf(" %08h", data_code.word(w))};
+    text = {text, "\n# pilot_code"};
+    for (int w = 0; w < CODE_SET_WORDS; w++) text = {text, $sformatf(" %08h", pilot_code.word(w))};
+    return text;
+  endfunction
+
   // Input index of the first period boundary at or after 'index'
   function real next_boundary(real index, output longint period);
     real position;
@@ -236,6 +252,7 @@ endclass
 
 class sbk_truth;
   bit        valid;
+  string     source;
   int        bin;
   int        phase;
   bit [31:0] combination;
