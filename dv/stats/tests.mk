@@ -5,6 +5,7 @@
 STATS_MODEL      := $(BUILD_DIR)/model_numpy/sbk_model
 STATS_FALSE      := python3 dv/stats/false_alarm.py $(STATS_MODEL)
 STATS_ERROR      := python3 dv/stats/statistic_error.py $(STATS_MODEL)
+STATS_LAYOUT     := python3 dv/stats/layout_snr.py
 
 # =============================================================================
 # Short runs in every landing
@@ -12,6 +13,9 @@ STATS_ERROR      := python3 dv/stats/statistic_error.py $(STATS_MODEL)
 
 $(eval $(call script_test,stats_false_alarm_short,$(STATS_FALSE) --seeds 4,$(STATS_MODEL)))
 $(eval $(call script_test,stats_statistic_error_short,$(STATS_ERROR) --cn0 32 38 45 --seeds 1,$(STATS_MODEL)))
+
+# The testbench's detection level at the layout size against 45 dB-Hz at the full size
+$(eval $(call script_test,stats_layout_snr,$(STATS_LAYOUT) --full-cn0 45 --layout-cn0 57))
 
 # =============================================================================
 # Sweeps over seeds, with SBK_ACCEPTANCE=1
