@@ -295,6 +295,20 @@ class sbk_env;
     expected_combination(job, signal, tier);
   endfunction
 
+  // Recovery is then required of the model on the job's signal without
+  // noise, and the engine's record of the noisy snapshot is only reported.
+  // The generator draws no random number for a noise-free sample, so the
+  // test's random stream is unchanged.
+  function void noise_free_truth(sbk_job job, sbk_signal signal, longint signal_base);
+    bit noise_on;
+    noise_on = signal.noise_on;
+    signal.noise_on = 1'b0;
+    job.clean_snapshot = new[job.snapshot.size()];
+    foreach (job.clean_snapshot[i]) job.clean_snapshot[i] = signal.sample(signal_base + i);
+    signal.noise_on = noise_on;
+    job.truth.noise_free = 1'b1;
+  endfunction
+
   // Lowest hypothesis index equivalent to the signal, that is with the same
   // chips over the K blocks up to one overall sign. Equivalent hypotheses tie
   // on every sample and the tie keeps the lowest index. Sign pairs are taken

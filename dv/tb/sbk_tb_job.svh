@@ -192,6 +192,8 @@ class sbk_job;
   sbk_job_cfg      cfg;
   sbk_code_set     sets[CODE_SETS];
   bit [7:0]        snapshot[];
+  bit [7:0]        clean_snapshot[];
+  bit [31:0]       clean_record[RECORD_WORDS];
   sbk_truth        truth;
   bit              expect_axi_error;
   int              fail_bin;

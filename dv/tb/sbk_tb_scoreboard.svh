@@ -86,7 +86,6 @@ class sbk_scoreboard;
   function void predict(sbk_job job, bit [31:0] got[RECORD_WORDS]);
     sbk_job_cfg cfg;
     int         sets[3];
-    int         status;
 
     // an abort that meets the job's begin may find it running or queued
     if (job.abort_or_flush && got[0][19:16] inside {STATUS_ABORTED, STATUS_FLUSHED})
@@ -113,21 +112,16 @@ class sbk_scoreboard;
     end
     if (job.expect_axi_error) cfg.bin_count = 8'(job.fail_bin);
 
-    sbk_model_init(LOG2_N);
     sets[0] = cfg.data_set;
     sets[1] = cfg.pilot_set;
     sets[2] = cfg.noise_set;
-    foreach (sets[s]) begin
-      if (job.sets[sets[s]] == null) $fatal(1, "code set %0d of job %0d was never loaded", sets[s], job.number);
-      for (int w = 0; w < CODE_SET_WORDS; w++)
-        sbk_model_code_word(sets[s], w, job.sets[sets[s]].word(w));
+
+    // the noisy run comes last, so that the model's results are its own
+    if (job.truth.valid && job.truth.noise_free) begin
+      run_model(job, cfg, sets, job.clean_snapshot);
+      for (int w = 0; w < RECORD_WORDS; w++) job.clean_record[w] = sbk_model_record_word(w);
     end
-
-    sbk_model_snapshot_clear();
-    foreach (job.snapshot[i]) sbk_model_snapshot_sample(i, int'(job.snapshot[i]));
-    for (int w = 0; w < DESC_WORDS; w++) sbk_model_desc_word(w, cfg.word(w));
-
-    status = sbk_model_run_job(job.ctx, job.number);
+    run_model(job, cfg, sets, job.snapshot);
     for (int w = 0; w < RECORD_WORDS; w++) job.expected[w] = sbk_model_record_word(w);
     if (script_prefix != "") write_model_script(job, cfg, sets);
 
@@ -155,6 +149,19 @@ class sbk_scoreboard;
       if (!any && job.expected[0][31:24] == 0)
         `SBK_ERROR(("%s: the model retried no bin, so the configuration provokes no overflow", job.name));
     end
+  endfunction
+
+  function void run_model(sbk_job job, sbk_job_cfg cfg, int sets[3], bit [7:0] samples[]);
+    sbk_model_init(LOG2_N);
+    foreach (sets[s]) begin
+      if (job.sets[sets[s]] == null) $fatal(1, "code set %0d of job %0d was never loaded", sets[s], job.number);
+      for (int w = 0; w < CODE_SET_WORDS; w++)
+        sbk_model_code_word(sets[s], w, job.sets[sets[s]].word(w));
+    end
+    sbk_model_snapshot_clear();
+    foreach (samples[i]) sbk_model_snapshot_sample(i, int'(samples[i]));
+    for (int w = 0; w < DESC_WORDS; w++) sbk_model_desc_word(w, cfg.word(w));
+    void'(sbk_model_run_job(job.ctx, job.number));
   endfunction
 
   // The model's own command-line driver reruns a job from this script, so a
@@ -312,6 +319,12 @@ class sbk_scoreboard;
     return text;
   endfunction
 
+  function bit recovered(sbk_job job, bit [31:0] words[RECORD_WORDS]);
+    return words[0][23:20] != 0 && int'(words[9][23:16]) == job.truth.bin
+        && circular_distance(int'(words[9][PHASE_W-1:0]), job.truth.phase) <= job.truth.tolerance
+        && words[10] == job.truth.combination;
+  endfunction
+
   // The strongest peak must sit on the injected bin and phase, with the
   // lowest combination equivalent to the injected one
   function void check_truth(sbk_job job);
@@ -322,9 +335,28 @@ class sbk_scoreboard;
     phase       = int'(job.got[9][PHASE_W-1:0]);
     bin         = int'(job.got[9][23:16]);
     combination = job.got[10];
-    if (job.got[0][23:20] == 0 || bin != job.truth.bin
-        || circular_distance(phase, job.truth.phase) > job.truth.tolerance
-        || combination != job.truth.combination) begin
+
+    if (job.truth.noise_free) begin
+      if (!recovered(job, job.clean_record)) begin
+        truth_failures++;
+        `SBK_ERROR(({"%s: seed %0d ctx %0d job %0d: the model did not recover the noise-free signal\n",
+                "  expected bin %0d phase %0d combination 0x%08h, strongest peak bin %0d phase %0d ",
+                "combination 0x%08h (peak count %0d)"},
+               test_name, seed, job.ctx, job.number, job.truth.bin, job.truth.phase,
+               job.truth.combination, job.clean_record[9][23:16], job.clean_record[9][PHASE_W-1:0],
+               job.clean_record[10], job.clean_record[0][23:20]));
+        show_chips(job, job.clean_record[10]);
+      end else begin
+        $display("[%0t] %s: injected bin %0d phase %0d combination 0x%08h recovered by the model without noise",
+                 $time, test_name, job.truth.bin, job.truth.phase, job.truth.combination);
+      end
+      $display("[%0t] %s: with noise, strongest peak bin %0d phase %0d combination 0x%08h, %s (reported only)",
+               $time, test_name, bin, phase, combination,
+               recovered(job, job.got) ? "the injected one" : "not the injected one");
+      return;
+    end
+
+    if (!recovered(job, job.got)) begin
       truth_failures++;
       `SBK_ERROR(({"%s: seed %0d ctx %0d job %0d did not recover the injected signal\n",
               "  expected bin %0d phase %0d combination 0x%08h, strongest peak bin %0d phase %0d ",

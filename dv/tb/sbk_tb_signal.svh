@@ -252,6 +252,7 @@ endclass
 
 class sbk_truth;
   bit        valid;
+  bit        noise_free;
   string     source;
   int        bin;
   int        phase;
