@@ -206,6 +206,14 @@ class sbk_test_runner;
     return (LOG2_N < 15) ? 54.0 : 45.0;
   endfunction
 
+  // The layout replica samples one chip in five, so a block keeps less signal
+  // than the 9 dB of fewer samples accounts for. 57 dB-Hz at the layout size
+  // gives the block signal-to-noise ratio of 45 dB-Hz at the full size
+  // (stats_layout_snr), the top of the range of use case 1.
+  function real detection_cn0();
+    return (LOG2_N < 15) ? 57.0 : 45.0;
+  endfunction
+
   // Dual L5 job whose bin 'truth_bin' matches the signal's Doppler
   function sbk_job_cfg l5_dual_cfg(int k, int log2_w, int bin_count, real low_hz);
     sbk_job_cfg cfg;
@@ -1132,7 +1140,7 @@ class sbk_test_runner;
     cfg       = l5_dual_cfg(4, LOG2_W_MIN, 3, -250.0);
     later_cfg = cfg.copy();
     later_cfg.bin_count = 8'd2;
-    signal    = l5_signal(cfg, 1, default_cn0());
+    signal    = l5_signal(cfg, 1, detection_cn0());
 
     // pilot job of another context, whose data field names the spare set
     pilot_cfg = new();

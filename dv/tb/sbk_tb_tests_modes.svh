@@ -240,6 +240,7 @@
     sbk_job_cfg cfg;
     sbk_signal  signal;
     sbk_job     jobs[$];
+    sbk_job     job;
     int         k;
 
     if (!offload) $fatal(1, "exhaustive runs in the offload build");
@@ -247,14 +248,19 @@
     load_e5();
     cfg    = mode_cfg(MODE_EXHAUSTIVE, 1'b0, 10, 0, 1'b0, SET_L5_DATA, SET_L5_PILOT, 2, 50.0);
     signal = new(l5_data, l5_pilot);
-    jobs.push_back(mode_job("exhaustive_data_k10", cfg, signal, $urandom_range(1, 0), default_cn0()));
+    jobs.push_back(mode_job("exhaustive_data_k10", cfg, signal, $urandom_range(1, 0), detection_cn0()));
 
     k      = $urandom_range(9, 2);
     cfg    = mode_cfg(MODE_EXHAUSTIVE, 1'b1, k, 0, 1'b0, SET_E5A_DATA, SET_E5A_PILOT, 2,
                       500.0 / real'(k));
     signal = new(e5a_data, e5a_pilot);
-    jobs.push_back(mode_job($sformatf("exhaustive_pilot_k%0d", k), cfg, signal, $urandom_range(1, 0),
-                            default_cn0()));
+    job    = mode_job($sformatf("exhaustive_pilot_k%0d", k), cfg, signal, $urandom_range(1, 0),
+                      detection_cn0());
+
+    // At a small K a neighbouring bin or a noise peak wins too often at this
+    // level for the noisy record to decide.
+    env.noise_free_truth(job, signal, 0);
+    jobs.push_back(job);
 
     cfg    = mode_cfg(MODE_EXHAUSTIVE, 1'b1, 1, 0, 1'b0, SET_L5_DATA, SET_L5_PILOT, 2, 500.0);
     signal = new(l5_data, l5_pilot);
