@@ -1170,6 +1170,11 @@ class sbk_test_runner;
       first_job = receiver_job("queued_first", ctx, cfg, signal, 1, 0, first[0]);
       later_job = receiver_job("queued_later", ctx, later_cfg, signal, 1, 0, first[0]);
       pilot_job = receiver_job("queued_pilot", pilot_ctx, pilot_cfg, signal, 1, 1, first[1]);
+
+      // A captured code period starts between output samples, which costs a
+      // layout block up to 6 dB, so the noisy records cannot decide recovery.
+      env.noise_free_truth(first_job, signal, env.fe.history_index[first[0]]);
+      env.noise_free_truth(later_job, signal, env.fe.history_index[first[0]]);
     end
     pilot_job.truth.valid = 1'b0;
     env.submit_job(first_job);
