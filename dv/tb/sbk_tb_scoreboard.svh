@@ -331,6 +331,7 @@ class sbk_scoreboard;
     int        bin;
     int        phase;
     bit [31:0] combination;
+    string     verdict;
     if (!job.truth.valid) return;
     phase       = int'(job.got[9][PHASE_W-1:0]);
     bin         = int'(job.got[9][23:16]);
@@ -350,9 +351,10 @@ class sbk_scoreboard;
         $display("[%0t] %s: injected bin %0d phase %0d combination 0x%08h recovered by the model without noise",
                  $time, test_name, job.truth.bin, job.truth.phase, job.truth.combination);
       end
+      if (recovered(job, job.got)) verdict = "the injected one";
+      else verdict = "not the injected one";
       $display("[%0t] %s: with noise, strongest peak bin %0d phase %0d combination 0x%08h, %s (reported only)",
-               $time, test_name, bin, phase, combination,
-               recovered(job, job.got) ? "the injected one" : "not the injected one");
+               $time, test_name, bin, phase, combination, verdict);
       return;
     end
 
