@@ -40,6 +40,8 @@ module sbk_sched_checker
     input logic          [     CTX_W-1:0]             pick,
     input logic          [       CTX-1:0]             eligible,
     input sbk_ctx_cfg_t  [       CTX-1:0]             cfg,
+    input logic          [       CTX-1:0]             held,
+    input logic          [       CTX-1:0]             ring_room,
     input logic          [       CTX-1:0][WEIGHT_W:0] credits,
     input logic          [       CTX-1:0]             engine_end,
     input logic          [       CTX-1:0]             engine_kill,
@@ -503,6 +505,52 @@ module sbk_sched_checker
     );
 
   // ===========================================================================
+  // Priority jobs not yet served
+  // ===========================================================================
+
+  // Jobs accepted and neither begun nor flushed, and a begun job whose
+  // first slot has not been taken. An abort flushes the entries waiting
+  // when it fires and stops a job before its first slot.
+  logic [CTX-1:0][2:0] unbegun;
+  logic [CTX-1:0]      unserved;
+  logic [CTX-1:0]      priority_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unbegun  <= '0;
+      unserved <= '0;
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (abort_fire && abort_ctx == CTX_W'(c)) begin
+          unbegun[c] <= 3'(accept_now && submit_ctx == CTX_W'(c));
+        end else begin
+          unbegun[c] <= unbegun[c] + 3'(accept_now && submit_ctx == CTX_W'(c)) -
+                        3'(start_fire && start_tag.ctx == CTX_W'(c));
+        end
+
+        if (start_fire && start_tag.ctx == CTX_W'(c)) unserved[c] <= 1'b1;
+        else if ((slot_accept && slot_ctx == CTX_W'(c)) || (abort_fire && abort_ctx == CTX_W'(c)))
+          unserved[c] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      priority_pending[c] = cfg[c].high_priority && !held[c] && ring_room[c] &&
+                            (unbegun[c] != '0 || unserved[c]);
+    end
+  end
+
+  // The slot boundary waits for a priority job that is accepted but not
+  // ready yet, so that it starts within one slot
+  assert_priority_waits :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) load && priority_pending != '0 |-> cfg[pick].high_priority
+  )
+  else $error("sbk_sched: context %0d served while a priority job waits to begin", pick);
+
+  // ===========================================================================
   // Early turns
   // ===========================================================================
 
@@ -561,6 +609,8 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .pick         (pick),
     .eligible     (eligible),
     .cfg          (contexts.cfg),
+    .held         (contexts.held),
+    .ring_room    (contexts.ring_room),
     .credits      (credits),
     .engine_end   (job_end_req),
     .engine_kill  (job_kill_req),

@@ -469,6 +469,8 @@ module sbk_sched
   logic [CTX_W-1:0]               priority_last;
   logic                           priority_valid;
   logic [CTX_W-1:0]               priority_pick;
+  logic [  CTX-1:0]               priority_waiting;
+  logic                           priority_hold;
   logic                           keep_turn;
   logic                           hold_turn;
   logic                           advancing;
@@ -500,6 +502,17 @@ module sbk_sched
         priority_pick  = priority_last + CTX_W'(offset);
       end
     end
+
+    // A priority context whose next slot is not ready yet, because its job
+    // is being read from the queue or waits behind its last job's commits
+    // and end, holds the boundary. Another context's slot taken now would
+    // delay the priority job by a whole slot.
+    for (int c = 0; c < CTX; c++) begin
+      priority_waiting[c] = priority_ctx[c] && !eligible[c] && !contexts.held[c] &&
+                            contexts.ring_room[c] &&
+                            (job_more[c] || beginning[c] || queue_waiting[c] != flush_count[c]);
+    end
+    priority_hold = !priority_valid && priority_waiting != '0;
 
     // deficit round robin among the others
     keep_turn = eligible[turn] && credits[turn] != '0;
@@ -541,8 +554,10 @@ module sbk_sched
     for (int c = 0; c < CTX; c++) passed[c] = {1'b0, CTX_W'(CTX_W'(c) - turn - CTX_W'(1))} < next_offset;
 
     advancing  = !priority_valid && !keep_turn && hold_turn;
-    settle     = !priority_valid && !keep_turn && !hold_turn && !next_valid && (eligible & early) != '0;
-    pick_valid = priority_valid || keep_turn || (hold_turn ? advance_valid : next_valid);
+    settle     = !priority_valid && !priority_hold && !keep_turn && !hold_turn && !next_valid &&
+                 (eligible & early) != '0;
+    pick_valid = priority_valid ||
+                 (!priority_hold && (keep_turn || (hold_turn ? advance_valid : next_valid)));
     if (priority_valid) pick = priority_pick;
     else if (keep_turn) pick = turn;
     else if (hold_turn) pick = advance_pick;
@@ -641,14 +656,15 @@ module sbk_sched
   // ===========================================================================
 
   // A priority job waiting behind a speculative bin kills that bin, which
-  // runs again on its context's next turn.
+  // runs again on its context's next turn. This also holds while the
+  // priority job is still being begun.
   // The priority job is seen a cycle late here, which keeps the engines'
   // ready logic out of their kill logic.
   logic priority_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) priority_seen <= 1'b0;
-    else priority_seen <= priority_valid;
+    else priority_seen <= priority_valid || priority_hold;
   end
 
   assign preempt_fire = slots.waiting && !slots.valid && !preempt_done && priority_seen &&
