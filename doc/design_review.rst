@@ -449,3 +449,38 @@ while an early turn is outstanding, the credits of the holder and of the
 early context, an early context that is held, has a full ring, is aborted
 or ends its job on the early slot, a holder that is aborted, times out,
 has a read error or a full ring, weights 1:1:1:1, and reset.
+
+7. Findings on the Priority Start
+=================================
+
+The top-level priority tests, run again under the coverage simulator's own
+random stream, showed a case in which a priority job started two slots
+after its submission. The slot choice was changed by its designer, and the
+change has not yet been worked through by a reviewer who took no part in
+it. The finding is listed below.
+
+.. list-table:: Findings on the priority start
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R6-1
+     - A priority context submits its next job while the last bin of its
+       running job is in the sequencer. When that bin leaves, the new job
+       cannot begin until the bin has committed and the job's end has
+       passed to the registers, so it is not ready, and the slot goes to a
+       backlogged context. The priority job then waits for that whole slot
+       as well, two slots in all.
+     - High
+     - A priority context whose job is accepted but not ready, or whose
+       running job has bins left, holds the slot boundary and the
+       sequencer waits empty. A speculative bin of another context is
+       killed while the boundary is held, as it is once the job is ready.
+       The scheduler checker asserts that no other context is served
+       while a priority job waits to begin or for its first slot.
+     - ``top_ax_priority_queued``, ``top_ax_priority``,
+       ``top_ax_priority_early_turn``

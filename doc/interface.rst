@@ -374,11 +374,17 @@ slot (at 2:1:1:1 a window can hold 14 slots of a weight-1 context against
 a share of 12.8).
 
 While a priority job is ready, no bin of another context is offered to the
-sequencer. A bin of another context that the sequencer holds ahead of the
-running slot (a speculative bin) is killed as soon as a priority job is
-ready, and a bin offered before the priority job became ready is killed
-as soon as the sequencer takes it. The priority job is offered once the
-running slot has left the sequencer, so it starts within one slot. The
+sequencer. A priority job that has been accepted but cannot issue yet,
+because it is being read from the queue or waits for the last job of its
+context to commit its bins and pass its end to the registers, holds the
+slot boundary in the same way, and the sequencer waits empty. The same
+holds while a running priority job has bins left. A held priority context,
+or one whose ring has no room, holds nothing. A bin of another context
+that the sequencer holds ahead of the running slot (a speculative bin) is
+killed as soon as a priority job is ready or holds the boundary, and a bin
+offered before that is killed as soon as the sequencer takes it. The
+priority job is offered once the running slot has left the sequencer, so
+it starts within one slot. The
 killed bin runs again later, its
 context gets the credit back and keeps the turn, because priority slots
 do not move the turn. SLOT_COUNT counts such a bin once when the

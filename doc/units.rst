@@ -457,7 +457,12 @@ and its rerun then transforms its replicas again. A new turn sets the credits to
 whatever was left from an earlier turn. While a priority job is ready the
 slot choice offers only priority work, and a speculative bin of another
 context that the sequencer holds, or takes later, is killed at once and
-gives back its credit. Priority slots leave the turn where it was, and
+gives back its credit. A priority context with work but no slot ready,
+because its job is being begun, waits behind its last job's commits and
+end, or drains after a discard, holds the slot choice the same way, so
+the sequencer waits empty rather than start another context's slot. At
+the priority context's own job boundary this leaves the FFT idle while
+the last bin commits and the next job begins. Priority slots leave the turn where it was, and
 the bin runs again with the context's next slot.
 
 A read error on a bin is taken at once, also while the rerun of a
