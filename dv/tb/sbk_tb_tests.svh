@@ -103,6 +103,8 @@ class sbk_test_runner;
       "snapshot_length": test_snapshot_length();
       "share":           test_share();
       "priority":        test_priority();
+      "priority_queued": test_priority_queued();
+      "priority_early_turn": test_priority_early_turn();
       "isolation_abort": test_isolation("abort");
       "isolation_timeout": test_isolation("timeout");
       "isolation_axi_error": test_isolation("axi_error");

@@ -136,9 +136,12 @@
   // ===========================================================================
 
   // A one-bin priority job is submitted right after the sequencer takes a
-  // bin of a long job, when that bin usually waits as the speculative one.
-  // Its noise pass must start within one slot of the submission, and the
-  // long job's record must not change.
+  // bin of a long job that continues the bin before it, so that it waits as
+  // the speculative one. Its noise pass must start within one slot of the
+  // submission, and the long job's record must not change. The slot is the
+  // longest gap between background slots so far, which includes the first
+  // bin and its replica transform, because that bin can still be running
+  // when the priority job is submitted.
   task automatic test_sched_priority();
     sbk_job          long_job;
     sbk_job          job;
@@ -159,9 +162,12 @@
 
     preempts = 0;
     for (int round = 0; round < 3; round++) begin
-      // one slot time from the background job's last two slots
+      // one slot time from the background job's slots, once a bin that
+      // continues its job has been taken
       seen = sched_slots_of(0, 0);
-      while (sched_slots_of(0, 0) < seen + 2) sched_cycles(16);
+      while (sched_slots_of(0, 0) < seen + 2 || sbk_hub::slots[$].tag.ctx != 2'd0 ||
+             sbk_hub::slots[$].tag.noise || sbk_hub::slots[$].new_job)
+        sched_cycles(16);
       previous  = 0;
       slot_time = 0;
       foreach (sbk_hub::slots[i]) begin
@@ -929,6 +935,7 @@
     int              first;
     int              last;
     int              slot_count;
+    int              kept;
     int              seen;
 
     if (!offload) $fatal(1, "priority runs in the offload build, where every context has a snapshot");
@@ -983,15 +990,21 @@
       first = first_slot_index(urgent, job.number);
       last  = last_slot_index(urgent, job.number);
       slot_count = slots_between(urgent, submitted, sbk_hub::slots[first].cycle, 1'b1);
-      $display("[%0t] priority: round %0d%s, urgent job %0d started %0d core cycles after its submission, %0d other slots before it",
+      kept       = kept_slots_between(urgent, submitted, sbk_hub::slots[first].cycle);
+      $display("[%0t] priority: round %0d%s, urgent job %0d started %0d core cycles after its submission, %0d other slots before it, %0d kept",
                $time, r, speculative_now() ? " (speculative)" : "", job.number,
-               sbk_hub::slots[first].cycle - submitted, slot_count);
+               sbk_hub::slots[first].cycle - submitted, slot_count, kept);
       if (!sbk_hub::slots[first].tag.noise)
         `SBK_ERROR(("priority: urgent job %0d began with bin %0d, not its noise pass", job.number,
                     sbk_hub::slots[first].tag.bin));
-      if (slot_count > 1)
-        `SBK_ERROR(("priority: %0d slots of other contexts were issued between the urgent submission and its first slot",
-                    slot_count));
+      // A bin offered before the submission may still be taken, and is then
+      // killed and run again later. No other slot may run before the urgent
+      // job, also while the urgent context's last job still commits.
+      if (slot_count > 1 || kept != 0) begin
+        `SBK_ERROR(("priority: %0d slots of other contexts were issued between the urgent submission and its first slot, %0d of them not killed",
+                    slot_count, kept));
+        show_slots(submitted, sbk_hub::slots[first].cycle);
+      end
 
       // the urgent job keeps every slot until its last bin
       slot_count = slots_between(urgent, sbk_hub::slots[first].cycle, sbk_hub::slots[last].cycle, 1'b1);
@@ -1001,6 +1014,76 @@
     end
     if (speculative < 2)
       `SBK_ERROR(("priority: only %0d urgent submissions arrived during speculative frames", speculative));
+    stop_reader();
+  endtask
+
+  // ===========================================================================
+  // Priority job queued behind its context's last job
+  // ===========================================================================
+
+  // The urgent context's next job is submitted as the sequencer takes the
+  // last bin of its running job. When that bin leaves the sequencer the new
+  // job still waits for the last bin to commit and for its own begin, and
+  // no slot of the backlogged contexts may be taken meanwhile.
+  task automatic test_priority_queued();
+    localparam int ROUNDS = 4;
+    int              urgent;
+    sbk_job          running;
+    sbk_job          queued;
+    longint unsigned setup;
+    longint unsigned started;
+    longint unsigned last_cycle;
+    int              last;
+    int              slot_count;
+    int              kept;
+
+    if (!offload) $fatal(1, "priority_queued runs in the offload build");
+    load_l5();
+    urgent = $urandom_range(CTX - 1, 0);
+    for (int c = 0; c < CTX; c++) set_setup(c, (c == urgent) ? 1 : $urandom_range(4, 1), c == urgent);
+
+    refill_bins  = 4;
+    refill_k     = 2;
+    refill_pilot = 1'b1;
+    for (int c = 0; c < CTX; c++) begin
+      if (c == urgent) continue;
+      for (int n = 0; n < 2; n++)
+        submit_counted(short_job($sformatf("priority_queued_c%0d_%0d", c, n), c, refill_bins, refill_k,
+                                 refill_pilot));
+      refill[c] = 1'b1;
+    end
+    start_reader();
+
+    for (int r = 0; r < ROUNDS; r++) begin
+      running = short_job($sformatf("priority_queued_running_%0d", r), urgent, 2, 2, 1'b1);
+      env.submit_job(running);
+      queued = short_job($sformatf("priority_queued_next_%0d", r), urgent, 2, 2, 1'b1);
+      env.write_descriptor(urgent, queued.cfg);
+
+      // the sequencer takes the running job's last bin
+      last = -1;
+      while (last < 0 || sbk_hub::slots[last].tag.noise ||
+             int'(sbk_hub::slots[last].tag.bin) != int'(running.cfg.bin_count) - 1) begin
+        @(posedge env.sys.core_clk);
+        last = last_slot_index(urgent, running.number);
+      end
+      last_cycle = sbk_hub::slots[last].cycle;
+      submit_staged(queued, setup);
+      wait_first_slot(urgent, queued.number, 2000000, started);
+
+      slot_count = slots_between(urgent, last_cycle, started, 1'b1);
+      kept       = kept_slots_between(urgent, last_cycle, started);
+      $display("[%0t] priority_queued: round %0d, job %0d submitted %0d cycles after the last bin of job %0d was taken, first slot %0d cycles later, %0d other slots, %0d kept",
+               $time, r, queued.number, setup - last_cycle, running.number, started - setup, slot_count, kept);
+      if (!sbk_hub::slots[first_slot_index(urgent, queued.number)].tag.noise)
+        `SBK_ERROR(("priority_queued: job %0d began with a bin, not its noise pass", queued.number));
+      if (kept != 0 || slot_count > 1) begin
+        `SBK_ERROR(("priority_queued: round %0d, %0d slots of other contexts between the last bin of job %0d and the first slot of job %0d, %0d of them not killed",
+                    r, slot_count, running.number, queued.number, kept));
+        show_slots(last_cycle, started);
+      end
+      checks++;
+    end
     stop_reader();
   endtask
 

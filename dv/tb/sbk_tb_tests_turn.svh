@@ -147,3 +147,173 @@
              active, run_idle, run_last - run_first, real'(run_idle) / spans[SPAN_BOUNDARY]);
     checks++;
   endtask
+
+  // ===========================================================================
+  // Priority job and abort during an early turn
+  // ===========================================================================
+
+  // Context 0 of weight 4 runs three-slot jobs, so its turn often reaches a
+  // job boundary with a credit left. It then holds the turn, and context 1
+  // of weight 1 takes its next turn early. While that early turn is
+  // outstanding a priority job arrives on context 2, or context 1 or
+  // context 0 is aborted. Every record is compared with the model.
+  localparam int TURN_HOLDER = 0;
+  localparam int TURN_EARLY  = 1;
+  localparam int TURN_URGENT = 2;
+  localparam int TURN_OTHER  = 3;
+
+  // A slot of the early context, from a given index of the slot log, that
+  // follows the holder's last bin of a job while the holder has taken fewer
+  // slots in a row than its weight. Slots of the urgent context are passed
+  // over. Returns -1 when there is none.
+  function int early_slot_index(int from, int holder_weight, int bin_count);
+    int previous;
+    int run;
+    for (int i = from; i < sbk_hub::slots.size(); i++) begin
+      if (sbk_hub::slots[i].tag.ctx != 2'(TURN_EARLY)) continue;
+      previous = i - 1;
+      while (previous >= 0 && sbk_hub::slots[previous].tag.ctx == 2'(TURN_URGENT)) previous--;
+      if (previous < 0 || sbk_hub::slots[previous].tag.ctx != 2'(TURN_HOLDER) ||
+          sbk_hub::slots[previous].tag.noise || int'(sbk_hub::slots[previous].tag.bin) != bin_count - 1)
+        continue;
+      run = 0;
+      for (int j = previous; j >= 0; j--) begin
+        if (sbk_hub::slots[j].tag.ctx == 2'(TURN_URGENT)) continue;
+        if (sbk_hub::slots[j].tag.ctx != 2'(TURN_HOLDER)) break;
+        run++;
+      end
+      if (run < holder_weight) return i;
+    end
+    return -1;
+  endfunction
+
+  // Jobs of a context from a job number on may end ABORTED or FLUSHED
+  function void mark_aborted(int ctx, int from_job);
+    for (int i = 0; i < env.sb.pending[ctx].size(); i++)
+      if (env.sb.pending[ctx][i].number >= from_job) env.sb.pending[ctx][i].abort_or_flush = 1'b1;
+  endfunction
+
+  task automatic test_priority_early_turn();
+    localparam int ROUNDS = 6;
+    localparam int BINS   = 2;
+    int              weights[CTX];
+    int              searched;
+    int              early;
+    int              holder_slot;
+    int              target;
+    int              first;
+    int              last;
+    int              slot_count;
+    int              kept;
+    int              aborts;
+    int              urgent_rounds;
+    sbk_job          job;
+    longint unsigned setup;
+    longint unsigned started;
+    longint unsigned began;
+    longint unsigned abort_cycle;
+
+    if (!offload) $fatal(1, "priority_early_turn runs in the offload build");
+    weights = '{4, 1, 1, 2};
+    load_l5();
+    for (int c = 0; c < CTX; c++) set_setup(c, weights[c], c == TURN_URGENT);
+
+    // three jobs queued for every context but the urgent one, one more for each record
+    refill_bins  = BINS;
+    refill_k     = 1;
+    refill_pilot = 1'b1;
+    for (int n = 0; n < 3; n++)
+      for (int c = 0; c < CTX; c++)
+        if (c != TURN_URGENT)
+          submit_counted(short_job($sformatf("priority_early_turn_c%0d_%0d", c, n), c, BINS, 1, 1'b1));
+    for (int c = 0; c < CTX; c++) refill[c] = c != TURN_URGENT;
+    start_reader();
+
+    searched      = 0;
+    aborts        = 0;
+    urgent_rounds = 0;
+    for (int r = 0; r < ROUNDS; r++) begin
+      // no refill of a context about to be aborted, so that no submission meets the abort
+      target = (r % 3 == 1) ? TURN_EARLY : (r % 3 == 2) ? TURN_HOLDER : -1;
+      if (target >= 0) begin
+        refill[target] = 1'b0;
+        sched_cycles(2000);
+      end else begin
+        job = short_job($sformatf("priority_early_turn_urgent_%0d", r), TURN_URGENT, BINS, 1, 1'b1);
+        env.write_descriptor(TURN_URGENT, job.cfg);
+      end
+
+      // a new early turn of context 1
+      began = sbk_hub::core_cycle;
+      searched = sbk_hub::slots.size();
+      early = -1;
+      while (early < 0) begin
+        @(posedge env.sys.core_clk);
+        early = early_slot_index(searched, weights[TURN_HOLDER], BINS);
+        if (sbk_hub::core_cycle - began > 64'd2_000_000)
+          $fatal(1, "priority_early_turn: round %0d found no early turn of ctx %0d", r, TURN_EARLY);
+      end
+      holder_slot = early - 1;
+      while (sbk_hub::slots[holder_slot].tag.ctx != 2'(TURN_HOLDER)) holder_slot--;
+      $display("[%0t] priority_early_turn: round %0d, ctx %0d job %0d %s %0d taken early at cycle %0d after ctx %0d job %0d bin %0d",
+               $time, r, TURN_EARLY, sbk_hub::slots[early].tag.job,
+               sbk_hub::slots[early].tag.noise ? "noise" : "bin", sbk_hub::slots[early].tag.bin,
+               sbk_hub::slots[early].cycle, TURN_HOLDER, sbk_hub::slots[holder_slot].tag.job,
+               sbk_hub::slots[holder_slot].tag.bin);
+
+      if (target < 0) begin
+        // the urgent job runs before any other slot, and all its slots in a row
+        submit_staged(job, setup);
+        wait_first_slot(TURN_URGENT, job.number, 2000000, started);
+        while (last_slot_index(TURN_URGENT, job.number) < 0 ||
+               sbk_hub::slots[last_slot_index(TURN_URGENT, job.number)].tag.noise ||
+               int'(sbk_hub::slots[last_slot_index(TURN_URGENT, job.number)].tag.bin) != BINS - 1)
+          @(posedge env.sys.core_clk);
+        first      = first_slot_index(TURN_URGENT, job.number);
+        last       = last_slot_index(TURN_URGENT, job.number);
+        slot_count = slots_between(TURN_URGENT, setup, started, 1'b1);
+        kept       = kept_slots_between(TURN_URGENT, setup, started);
+        $display("[%0t] priority_early_turn: round %0d, urgent job %0d started %0d cycles after its submission, %0d other slots, %0d kept",
+                 $time, r, job.number, started - setup, slot_count, kept);
+        if (slot_count > 1 || kept != 0) begin
+          `SBK_ERROR(("priority_early_turn: round %0d, %0d slots of other contexts before the urgent job, %0d of them not killed",
+                      r, slot_count, kept));
+          show_slots(setup, started);
+        end
+        slot_count = slots_between(TURN_URGENT, sbk_hub::slots[first].cycle, sbk_hub::slots[last].cycle, 1'b1);
+        if (slot_count != 0)
+          `SBK_ERROR(("priority_early_turn: round %0d, %0d slots of other contexts between the urgent job's slots",
+                      r, slot_count));
+        urgent_rounds++;
+      end else begin
+        // The early context's running job, or the holder's last job and
+        // those behind it, may end ABORTED or FLUSHED
+        abort_context(target, abort_cycle);
+        mark_aborted(target, (target == TURN_EARLY) ? int'(sbk_hub::slots[early].tag.job)
+                                                    : int'(sbk_hub::slots[holder_slot].tag.job));
+        aborts++;
+
+        // the aborted context is backlogged again once its flushed entries
+        // have passed their records
+        began = sbk_hub::core_cycle;
+        while (env.sb.pending[target].size() != 0) begin
+          @(posedge env.sys.core_clk);
+          if (sbk_hub::core_cycle - began > 64'd1_000_000)
+            $fatal(1, "priority_early_turn: round %0d, ctx %0d kept %0d jobs after its abort", r, target,
+                   env.sb.pending[target].size());
+        end
+        for (int n = 0; n < 2; n++)
+          submit_counted(short_job($sformatf("priority_early_turn_c%0d_%0d", target, env.next_job[target]),
+                                   target, BINS, 1, 1'b1));
+        refill[target] = 1'b1;
+      end
+      checks++;
+    end
+    stop_reader();
+
+    if (urgent_rounds == 0 || aborts == 0)
+      `SBK_ERROR(("priority_early_turn: %0d urgent rounds and %0d aborts", urgent_rounds, aborts));
+    for (int c = 0; c < CTX; c++)
+      if (matched_records(c) == 0)
+        `SBK_ERROR(("priority_early_turn: ctx %0d has no record equal to the model", c));
+  endtask

@@ -73,6 +73,8 @@ $(eval $(call top_test,slot_race,rx,slot_race,50,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,axi_error_busy,ax,axi_error_busy,51,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,axi_error_busy_s52,ax,axi_error_busy,52,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,end_behind_record,ax,end_behind_record,111,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_queued,ax,priority_queued,98,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_early_turn,ax,priority_early_turn,99,SBK_LAYOUT_SIZE))
 
 
 # Registers, rings and interrupts
