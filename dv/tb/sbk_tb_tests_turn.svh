@@ -233,12 +233,8 @@
     aborts        = 0;
     urgent_rounds = 0;
     for (int r = 0; r < ROUNDS; r++) begin
-      // no refill of a context about to be aborted, so that no submission meets the abort
       target = (r % 3 == 1) ? TURN_EARLY : (r % 3 == 2) ? TURN_HOLDER : -1;
-      if (target >= 0) begin
-        refill[target] = 1'b0;
-        sched_cycles(2000);
-      end else begin
+      if (target < 0) begin
         job = short_job($sformatf("priority_early_turn_urgent_%0d", r), TURN_URGENT, BINS, 1, 1'b1);
         env.write_descriptor(TURN_URGENT, job.cfg);
       end
@@ -286,26 +282,17 @@
                       r, slot_count));
         urgent_rounds++;
       end else begin
-        // The early context's running job, or the holder's last job and
-        // those behind it, may end ABORTED or FLUSHED
+        // A refill submission in flight is let finish, so that none meets
+        // the abort. The early context's running job, or the holder's last
+        // job, and the jobs behind it may then end ABORTED or FLUSHED, and
+        // every record read refills the context again.
+        refill[target] = 1'b0;
+        sched_cycles(500);
         abort_context(target, abort_cycle);
         mark_aborted(target, (target == TURN_EARLY) ? int'(sbk_hub::slots[early].tag.job)
                                                     : int'(sbk_hub::slots[holder_slot].tag.job));
-        aborts++;
-
-        // the aborted context is backlogged again once its flushed entries
-        // have passed their records
-        began = sbk_hub::core_cycle;
-        while (env.sb.pending[target].size() != 0) begin
-          @(posedge env.sys.core_clk);
-          if (sbk_hub::core_cycle - began > 64'd1_000_000)
-            $fatal(1, "priority_early_turn: round %0d, ctx %0d kept %0d jobs after its abort", r, target,
-                   env.sb.pending[target].size());
-        end
-        for (int n = 0; n < 2; n++)
-          submit_counted(short_job($sformatf("priority_early_turn_c%0d_%0d", target, env.next_job[target]),
-                                   target, BINS, 1, 1'b1));
         refill[target] = 1'b1;
+        aborts++;
       end
       checks++;
     end
