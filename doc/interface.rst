@@ -384,10 +384,9 @@ that the sequencer holds ahead of the running slot (a speculative bin) is
 killed as soon as a priority job is ready or holds the boundary, and a bin
 offered before that is killed as soon as the sequencer takes it. The
 priority job is offered once the running slot has left the sequencer, so
-it starts within one slot. The
-killed bin runs again later, its
-context gets the credit back and keeps the turn, because priority slots
-do not move the turn. SLOT_COUNT counts such a bin once when the
+it starts within one slot. The killed bin runs again later, its context
+gets the credit back and keeps the turn, because priority slots do not
+move the turn. SLOT_COUNT counts such a bin once when the
 sequencer took it and again when it runs.
 
 Abort ends the running job of the context with ABORTED and writes one
