@@ -267,6 +267,10 @@ software reads it from its result ring.
      - top_ax_sched_shares (one job each), top_ax_share (queues kept full), top_ax_share_rotated (weights 1:1:2:4)
    * - Use case 3: priority job started within one slot during a speculative bin
      - top_ax_sched_priority, top_ax_priority
+   * - Use case 3: priority job submitted while its context's last job still commits
+     - top_ax_priority_queued
+   * - Priority job and abort while a context of weight 1 holds an early turn
+     - top_ax_priority_early_turn
    * - Use case 3: isolation under abort, timeout, read error and retries, other contexts equal to solo runs
      - top_ax_isolation_abort, top_rx_isolation_abort, top_ax_isolation_timeout, top_rx_isolation_timeout, top_ax_isolation_axi_error, top_ax_sched_abort, top_ax_sched_timeout, top_ax_sched_mix, top_ax_sched_random, top_rx_sched_isolation
    * - Overflow retry in one context, others untouched
@@ -1063,15 +1067,16 @@ runs on 11 models and took 44 minutes, of which the models took about 15.
    Cover points                    37 of 37 hit       every one
    =============================== ================== ===========
 
-Five runs fail under Verilator, whose random stream and evaluation order
-differ from the simulator of record, in which all five pass. They are
+Three runs fail under Verilator, whose random stream and evaluation order
+differ from the simulator of record, in which all three pass. They are
 listed in ``dv/coverage/exclusions.txt`` and end with ``$fatal``, which
-leaves no coverage data. ``top_ax_sched_priority`` starts its first
-priority job 9,236 cycles after submission against a slot of 3,142, and
-``top_ax_priority`` sees two slots of other contexts before the urgent
-job's first slot. ``top_ax_kill_offsets_far`` reports from the sequencer's
-checker a window write before the previous bin has read that phase.
-``top_rx_rewrite_while_queued_s101`` and ``top_ax_exhaustive`` miss their
-injected signal with every record equal to the model. None of the five has
-been analysed.
+leaves no coverage data. ``top_ax_kill_offsets_far`` reports from the
+sequencer's checker a window write before the previous bin has read that
+phase. ``top_rx_rewrite_while_queued_s101`` and ``top_ax_exhaustive`` miss
+their injected signal with every record equal to the model. None of the
+three has been analysed. The figures above come from the run before the
+priority hold of design review finding R6-1, in which
+``top_ax_sched_priority`` and ``top_ax_priority`` also failed. Both pass
+under Verilator with the hold, run alone with the coverage model's flags,
+and the coverage report has not been run again since.
 
