@@ -1074,9 +1074,12 @@ leaves no coverage data. ``top_ax_kill_offsets_far`` reports from the
 sequencer's checker a window write before the previous bin has read that
 phase. ``top_rx_rewrite_while_queued_s101`` and ``top_ax_exhaustive`` miss
 their injected signal with every record equal to the model. None of the
-three has been analysed. The figures above come from the run before the
-priority hold of design review finding R6-1, in which
-``top_ax_sched_priority`` and ``top_ax_priority`` also failed. Both pass
-under Verilator with the hold, run alone with the coverage model's flags,
-and the coverage report has not been run again since.
+three has been analysed. The figures above come from an earlier run, in
+which ``top_ax_sched_priority`` and ``top_ax_priority`` also failed. The
+first took the noise pass as its slot estimate while the background's
+first bin, with its replica transform, was still running, and now waits
+until that bin has been followed by another. The second met the case of
+design review finding R6-1. Both pass under Verilator, run alone with the
+coverage model's flags, and the coverage report has not been run again
+since.
 
