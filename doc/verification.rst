@@ -1067,14 +1067,15 @@ runs on 11 models and took 44 minutes, of which the models took about 15.
    Cover points                    37 of 37 hit       every one
    =============================== ================== ===========
 
-Three runs fail under Verilator, whose random stream and evaluation order
-differ from the simulator of record, in which all three pass. They are
+Four runs fail under Verilator, whose random stream and evaluation order
+differ from the simulator of record, in which all four pass. They are
 listed in ``dv/coverage/exclusions.txt`` and end with ``$fatal``, which
-leaves no coverage data. ``top_ax_kill_offsets_far`` reports from the
-sequencer's checker a window write before the previous bin has read that
-phase. ``top_rx_rewrite_while_queued_s101`` and ``top_ax_exhaustive`` miss
-their injected signal with every record equal to the model. None of the
-three has been analysed. The figures above come from an earlier run, in
+leaves no coverage data. ``top_ax_kill_offsets_far`` and
+``top_ax_priority_early_turn`` report from the sequencer's checker a
+window write before the previous bin has read that phase.
+``top_rx_rewrite_while_queued_s101`` and ``top_ax_exhaustive`` miss their
+injected signal with every record equal to the model. None of the four
+has been analysed. The figures above come from an earlier run, in
 which ``top_ax_sched_priority`` and ``top_ax_priority`` also failed. The
 first took the noise pass as its slot estimate while the background's
 first bin, with its replica transform, was still running, and now waits
