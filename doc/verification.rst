@@ -1070,9 +1070,12 @@ runs on 11 models and took 44 minutes, of which the models took about 15.
 Four runs fail under Verilator, whose random stream and evaluation order
 differ from the simulator of record, in which all four pass. They are
 listed in ``dv/coverage/exclusions.txt`` and end with ``$fatal``, which
-leaves no coverage data. ``top_ax_kill_offsets_far`` and
-``top_ax_priority_early_turn`` report from the sequencer's checker a
-window write before the previous bin has read that phase.
+leaves no coverage data, except ``top_ax_priority_early_turn``.
+``top_ax_kill_offsets_far`` and ``top_ax_priority_early_turn`` report from
+the sequencer's checker a window write before the previous bin has read
+that phase. A checker error under the error limit neither stops Verilator
+nor sets its exit status, so ``top_ax_priority_early_turn``, whose own
+checks all pass, ends with its pass line and its data is merged.
 ``top_rx_rewrite_while_queued_s101`` and ``top_ax_exhaustive`` miss their
 injected signal with every record equal to the model. None of the four
 has been analysed. The figures above come from an earlier run, in
