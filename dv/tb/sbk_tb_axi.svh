@@ -37,6 +37,7 @@ class sbk_axi_memory;
 
   // snapshot requests whose bursts are still expected, in issue order
   sbk_axi_request  open_requests[$];
+  bit              match_requests = 1'b1;
 
   // error injection on the first burst of a chosen bin
   bit              inject_armed;
@@ -185,7 +186,9 @@ class sbk_axi_memory;
         burst.address   = vif.araddr;
         burst.due_cycle = sbk_hub::core_cycle + longint'($urandom_range(max_latency, min_latency));
 
-        if (!match_request(vif.araddr, tag, first)) begin
+        if (!match_requests) begin
+          burst.tag = '0;
+        end else if (!match_request(vif.araddr, tag, first)) begin
           `SBK_ERROR(("AXI burst at 0x%010h matches no open snapshot request", vif.araddr));
         end else begin
           burst.tag = tag;

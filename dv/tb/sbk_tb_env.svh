@@ -18,6 +18,11 @@ class sbk_env;
   bit [39:0]            next_base;
   longint unsigned      record_limit = 64'd20_000_000;
 
+  // Cleared on a gate netlist, which keeps none of the buses between units
+  // that the monitors watch. Records are then checked against the model
+  // alone and the link state is read from SLOT_STATUS.
+  bit                   monitored = 1'b1;
+
   // front-end sample port to core domain: FIFO write, two synchronizer
   // flops and the empty flag
   localparam int        CROSSING_CYCLES = 4;
@@ -32,6 +37,12 @@ class sbk_env;
     else         fe  = new(fe_vif, sys);
     rings = new(sys, apb, axi, offload);
     next_base = 40'h08_0000_0000 + 40'($urandom_range(4095, 0));
+  endfunction
+
+  // Records and bursts taken from the ports alone
+  function void unmonitor();
+    monitored = 1'b0;
+    if (offload) axi.match_requests = 1'b0;
   endfunction
 
   // ===========================================================================
@@ -129,12 +140,19 @@ class sbk_env;
   endtask
 
   task automatic wait_linked(int limit);
-    int waited;
-    waited = 0;
-    while (!sbk_hub::linked) begin
-      @(posedge sys.core_clk);
-      waited++;
-      if (waited > limit) $fatal(1, "front end not linked after %0d core cycles", limit);
+    longint unsigned begin_cycle;
+    bit [31:0]       value;
+    begin_cycle = sbk_hub::core_cycle;
+    forever begin
+      if (monitored) begin
+        if (sbk_hub::linked) return;
+        @(posedge sys.core_clk);
+      end else begin
+        apb.read_ok(REG_SLOT_STATUS, value);
+        if (value[9]) return;
+      end
+      if (sbk_hub::core_cycle - begin_cycle > limit)
+        $fatal(1, "front end not linked after %0d core cycles", limit);
     end
   endtask
 
@@ -409,7 +427,7 @@ class sbk_env;
     rings.take(ctx, words);
     cycle = sbk_hub::core_cycle;
     void'(sb.check_words(ctx, words, cycle, job));
-    cross_check_bus(ctx, words);
+    if (monitored) cross_check_bus(ctx, words);
     if (job == null) return;
     record_count[job.ctx]++;
     check_record_count(job.ctx);

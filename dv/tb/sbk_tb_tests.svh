@@ -134,6 +134,8 @@ class sbk_test_runner;
       "false_alarm":     test_false_alarm();
       "boundary_idle_one": test_boundary_idle(1);
       "boundary_idle_four": test_boundary_idle(4);
+      "netlist_reset":   test_netlist_reset();
+      "netlist_job":     test_netlist_job();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1563,4 +1565,10 @@ class sbk_test_runner;
   // ===========================================================================
 
 `include "sbk_tb_tests_stats.svh"
+
+  // ===========================================================================
+  // Gate netlists
+  // ===========================================================================
+
+`include "sbk_tb_tests_netlist.svh"
 endclass

@@ -150,6 +150,10 @@ $(eval $(call top_test,full_space_joined,rx,full_space_joined,49,SBK_LAYOUT_SIZE
 $(eval $(call top_test,full_space_retry,ax,full_space_retry,50,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 
+# The job that the gate netlists run, here on the RTL with the monitors
+$(eval $(call top_test,netlist_job,ax,netlist_job,63,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,netlist_job,rx,netlist_job,64,SBK_LAYOUT_SIZE))
+
 # False alarms of use case 2, four exhaustive K = 6 jobs of 16 bins on noise only
 $(eval $(call top_test,false_alarm,ax,false_alarm,60,SBK_LAYOUT_SIZE))
 
