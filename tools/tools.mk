@@ -242,9 +242,10 @@ pnr_report_cmd = python3 $(PNR_REPORT) $(1) --top $(2) --name $(3)
 NETLIST_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_CELLS     = $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) $(NETLIST_CELL_DIR)/empty.v
 
-# Four-state from X, with the cells' timing off. Run from the test's own
-# folder, see work_dir.
-# $(call netlist_sim_cmd,NETLIST,TB,TOP,DEFINES)
+# The cells' timing is off. STATES four keeps every variable in four states
+# from X, and two starts the DUT from random two-state values. Run from the
+# test's own folder, see work_dir.
+# $(call netlist_sim_cmd,NETLIST,FILES.f,EXTRA,DEFINES,SEED,PLUSARGS,STATES,DUT)
 netlist_sim_cmd = $(SIM) $(SIM_FLAGS) \
   --cache cache \
   -nospecify \
@@ -252,9 +253,12 @@ netlist_sim_cmd = $(SIM) $(SIM_FLAGS) \
   $(addprefix -v ,$(NETLIST_CELLS)) \
   -f $(MACRO_MODELS_F) \
   $(1) \
-  $(2) \
-  --top $(3) \
-  --seed 1
+  -f $(2) \
+  $(3) \
+  --top tb \
+  --seed $(5) \
+  $(if $(filter two,$(7)),$(call sim_two_state,$(5),$(8))) \
+  $(6)
 
 # =============================================================================
 # Equivalence (eqcheck)
