@@ -271,17 +271,40 @@ $(foreach b,$(BUILDS),pnr-synth-top-$(b)): pnr-synth-top-%: FORCE
 	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(PNR_DIR)/top-$*/synth,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS),SBK_LAYOUT_SIZE) || \
 	  { tail -n 20 $(PNR_DIR)/top-$*/synth/synth.log; exit 1; }
 
-# Reset from X and the global registers, on the netlist of each build
-$(foreach b,$(BUILDS),pnr-sim-$(b)): pnr-sim-%: FORCE
-	@test -f $(PNR_DIR)/top-$*/synth/netlist.v || { echo "pnr-sim $*: no netlist, run pnr-synth-top-$*"; exit 1; }
-	@mkdir -p $(PNR_DIR)/sim-$* && \
-	  for entry in $(SOURCE_ENTRIES); do ln -sfn $(CURDIR)/$$entry $(PNR_DIR)/sim-$*/$$entry; done
-	cd $(PNR_DIR)/sim-$* && start=$$(date +%s) && \
-	  $(call netlist_sim_cmd,$(abspath $(PNR_DIR)/top-$*/synth/netlist.v),dv/netlist/tb_netlist.sv,tb_netlist,$(if $(filter rx,$*),SBK_TB_RX)) \
-	  > sim.log 2>&1; status=$$?; \
-	  echo "wall $$(( $$(date +%s) - start )) s" >> sim.log; \
-	  tail -n 3 sim.log; \
-	  test $$status -eq 0 && grep -q '^$(SIM_PASS_MARK)' sim.log
+# Netlist tests, run by the top-level testbench through the ports alone.
+# The reset test starts from X in four states. The job test takes each
+# build's own mode from NETLIST_JOB_STATES (see doc/implementation.rst).
+NETLIST_TESTS       := reset job
+NETLIST_MODEL       := $(TOP_TB_MODEL)
+NETLIST_SEED        ?= 65
+NETLIST_TIMEOUT     ?= 3600
+NETLIST_TB_F        := dv/netlist/tb_netlist.f
+rx.netlist_defines  := SBK_TB_RX
+reset.netlist_test  := netlist_reset
+job.netlist_test    := netlist_job
+NETLIST_JOB_STATES  ?= ax:four rx:two
+netlist_states       = $(if $(filter job,$(2)),$(patsubst $(1):%,%,$(filter $(1):%,$(NETLIST_JOB_STATES))),four)
+
+.PHONY: pnr-sim $(foreach b,$(BUILDS),$(foreach t,$(NETLIST_TESTS),pnr-sim-$(t)-$(b)))
+
+pnr-sim: $(foreach b,$(BUILDS),$(foreach t,$(NETLIST_TESTS),pnr-sim-$(t)-$(b)))
+
+$(foreach b,$(BUILDS),pnr-sim-$(b)): pnr-sim-%: pnr-sim-reset-% pnr-sim-job-%
+
+# $(1) build, $(2) test
+define netlist_sim_rule
+pnr-sim-$(2)-$(1): FORCE
+	@test -f $(PNR_DIR)/top-$(1)/synth/netlist.v || { echo "pnr-sim $(1): no netlist, run pnr-synth-top-$(1)"; exit 1; }
+	@rm -f $(PNR_DIR)/sim-$(2)-$(1)/sim.log && $(call work_dir,$(PNR_DIR)/sim-$(2)-$(1))
+	@cd $(PNR_DIR)/sim-$(2)-$(1) && start=$$$$(date +%s) && \
+	  timeout $(NETLIST_TIMEOUT) $(call netlist_sim_cmd,$(abspath $(PNR_DIR)/top-$(1)/synth/netlist.v),$(NETLIST_TB_F),$(NETLIST_MODEL),SBK_LAYOUT_SIZE $($(1).netlist_defines),$(NETLIST_SEED),+SBK_TEST=$($(2).netlist_test) +SBK_SEED=$(NETLIST_SEED) +SBK_NETLIST,$(call netlist_states,$(1),$(2)),$($(1).top)) \
+	  > sim.log 2>&1; status=$$$$?; \
+	  echo "$(call netlist_states,$(1),$(2))-state run, wall $$$$(( $$$$(date +%s) - start )) s, exit $$$$status" >> sim.log; \
+	  grep -E '^\[|^TEST' sim.log | tail -n 6; tail -n 1 sim.log; \
+	  test $$$$status -eq 0 && grep -q '^$(SIM_PASS_MARK)' sim.log
+endef
+
+$(foreach b,$(BUILDS),$(foreach t,$(NETLIST_TESTS),$(eval $(call netlist_sim_rule,$(b),$(t)))))
 
 $(foreach l,$(LAYOUTS),pnr-report-$(l)): pnr-report-%: FORCE
 	@$(call pnr_report_cmd,$(PNR_DIR)/$*/flow,$($*.top),$*) | tee $(PNR_DIR)/$*/summary.txt
