@@ -243,10 +243,13 @@ NETLIST_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_CELLS     = $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) $(NETLIST_CELL_DIR)/empty.v
 
 # The cells' timing is off. STATES four keeps every variable in four states
-# from X, and two starts the DUT from random two-state values. Run from the
-# test's own folder, see work_dir.
+# from X, two starts the DUT from random two-state values, and compiled
+# builds a two-state model with the simulator's compiled mode, then runs it.
+# Run from the test's own folder, see work_dir.
 # $(call netlist_sim_cmd,NETLIST,FILES.f,EXTRA,DEFINES,SEED,PLUSARGS,STATES,DUT)
-netlist_sim_cmd = $(SIM) $(SIM_FLAGS) \
+netlist_sim_cmd = $(if $(filter compiled,$(7)),$(call netlist_compiled_cmd,$(1),$(2),$(3),$(4),$(5),$(6)),$(call netlist_event_cmd,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)))
+
+netlist_event_cmd = timeout $(NETLIST_TIMEOUT) $(SIM) $(SIM_FLAGS) \
   --cache cache \
   -nospecify \
   $(addprefix +define+,$(4)) \
@@ -258,6 +261,28 @@ netlist_sim_cmd = $(SIM) $(SIM_FLAGS) \
   --top tb \
   --seed $(5) \
   $(if $(filter two,$(7)),$(call sim_two_state,$(5),$(8))) \
+  $(6)
+
+NETLIST_VLT_FLAGS := --binary --timing --timescale 1ns/1ps \
+                     -Wno-fatal -Wno-lint -Wno-style \
+                     --x-assign unique --x-initial unique \
+                     -j 4 --build-jobs 4
+
+# The build's messages go to build.log
+netlist_compiled_cmd = $(SIM) verilate $(NETLIST_VLT_FLAGS) \
+  $(addprefix +define+,$(4)) \
+  $(addprefix -v ,$(NETLIST_CELLS)) \
+  -f $(MACRO_MODELS_F) \
+  $(1) \
+  -f $(2) \
+  $(3) \
+  --top-module tb \
+  -Mdir verilator \
+  -o sim \
+  > build.log 2>&1 && \
+  timeout $(NETLIST_TIMEOUT) verilator/sim \
+  +verilator+seed+$(5) \
+  +verilator+rand+reset+2 \
   $(6)
 
 # =============================================================================
