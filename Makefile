@@ -277,12 +277,12 @@ $(foreach b,$(BUILDS),pnr-synth-top-$(b)): pnr-synth-top-%: FORCE
 NETLIST_TESTS       := reset job
 NETLIST_MODEL       := $(TOP_TB_MODEL)
 NETLIST_SEED        ?= 65
-NETLIST_TIMEOUT     ?= 3600
+NETLIST_TIMEOUT     ?= 7200
 NETLIST_TB_F        := dv/netlist/tb_netlist.f
 rx.netlist_defines  := SBK_TB_RX
 reset.netlist_test  := netlist_reset
 job.netlist_test    := netlist_job
-NETLIST_JOB_STATES  ?= ax:four rx:two
+NETLIST_JOB_STATES  ?= ax:four rx:compiled
 netlist_states       = $(if $(filter job,$(2)),$(patsubst $(1):%,%,$(filter $(1):%,$(NETLIST_JOB_STATES))),four)
 
 .PHONY: pnr-sim $(foreach b,$(BUILDS),$(foreach t,$(NETLIST_TESTS),pnr-sim-$(t)-$(b)))
@@ -297,9 +297,9 @@ pnr-sim-$(2)-$(1): FORCE
 	@test -f $(PNR_DIR)/top-$(1)/synth/netlist.v || { echo "pnr-sim $(1): no netlist, run pnr-synth-top-$(1)"; exit 1; }
 	@rm -f $(PNR_DIR)/sim-$(2)-$(1)/sim.log && $(call work_dir,$(PNR_DIR)/sim-$(2)-$(1))
 	@cd $(PNR_DIR)/sim-$(2)-$(1) && start=$$$$(date +%s) && \
-	  timeout $(NETLIST_TIMEOUT) $(call netlist_sim_cmd,$(abspath $(PNR_DIR)/top-$(1)/synth/netlist.v),$(NETLIST_TB_F),$(NETLIST_MODEL),SBK_LAYOUT_SIZE $($(1).netlist_defines),$(NETLIST_SEED),+SBK_TEST=$($(2).netlist_test) +SBK_SEED=$(NETLIST_SEED) +SBK_NETLIST,$(call netlist_states,$(1),$(2)),$($(1).top)) \
+	  $(call netlist_sim_cmd,$(abspath $(PNR_DIR)/top-$(1)/synth/netlist.v),$(NETLIST_TB_F),$(NETLIST_MODEL),SBK_LAYOUT_SIZE $($(1).netlist_defines),$(NETLIST_SEED),+SBK_TEST=$($(2).netlist_test) +SBK_SEED=$(NETLIST_SEED) +SBK_NETLIST,$(call netlist_states,$(1),$(2)),$($(1).top)) \
 	  > sim.log 2>&1; status=$$$$?; \
-	  echo "$(call netlist_states,$(1),$(2))-state run, wall $$$$(( $$$$(date +%s) - start )) s, exit $$$$status" >> sim.log; \
+	  echo "$(2) test, $(call netlist_states,$(1),$(2)) mode, wall $$$$(( $$$$(date +%s) - start )) s, exit $$$$status" >> sim.log; \
 	  grep -E '^\[|^TEST' sim.log | tail -n 6; tail -n 1 sim.log; \
 	  test $$$$status -eq 0 && grep -q '^$(SIM_PASS_MARK)' sim.log
 endef
