@@ -239,13 +239,14 @@ PNR_SDC          := syn/sbk.sdc
 PNR_CONFIG       := pnr/config.mk
 PNR_CORES        ?= 4
 
-.PHONY: pnr pnr-report pnr-eq \
+.PHONY: pnr pnr-report pnr-eq pnr-netlist \
         $(foreach l,$(LAYOUTS),pnr-$(l) pnr-synth-$(l) pnr-flow-$(l) pnr-report-$(l) pnr-eq-$(l)) \
         $(foreach b,$(BUILDS),pnr-synth-top-$(b) pnr-sim-$(b))
 
-# Every unit in turn, then the figures and the proofs
+# Every unit in turn, then the figures, the proofs and the netlist tests
 pnr: $(foreach l,$(PNR_LAYOUTS),pnr-$(l))
 	@$(MAKE) --no-print-directory pnr-report pnr-eq
+	@$(MAKE) --no-print-directory pnr-netlist
 
 pnr-report: $(foreach l,$(PNR_LAYOUTS),pnr-report-$(l))
 
@@ -288,6 +289,10 @@ netlist_states       = $(if $(filter job,$(2)),$(patsubst $(1):%,%,$(filter $(1)
 .PHONY: pnr-sim $(foreach b,$(BUILDS),$(foreach t,$(NETLIST_TESTS),pnr-sim-$(t)-$(b)))
 
 pnr-sim: $(foreach b,$(BUILDS),$(foreach t,$(NETLIST_TESTS),pnr-sim-$(t)-$(b)))
+
+# Both builds synthesized at the layout size, then every netlist test
+pnr-netlist: $(foreach b,$(BUILDS),pnr-synth-top-$(b))
+	@$(MAKE) --no-print-directory pnr-sim
 
 $(foreach b,$(BUILDS),pnr-sim-$(b)): pnr-sim-%: pnr-sim-reset-% pnr-sim-job-%
 
