@@ -488,14 +488,16 @@ The make targets of the layout are listed below. The flow runs under
    Target                  Action
    ======================= ==================================================
    ``pnr``                 Every unit below 40,000 cells, then
-                           ``pnr-report`` and ``pnr-eq``
+                           ``pnr-report``, ``pnr-eq`` and ``pnr-netlist``
    ``pnr-UNIT``            Synthesis and layout of one unit
    ``pnr-synth-UNIT``      Synthesis of one unit alone
    ``pnr-flow-UNIT``       Layout of the last netlist of ``pnr-synth-UNIT``
    ``pnr-report``          Figures of every layout
    ``pnr-eq``              Equivalence of every routed netlist with its RTL
    ``pnr-synth-top-BUILD`` Synthesis of a whole build at the layout size
-   ``pnr-sim-BUILD``       Reset and register test of that netlist
+   ``pnr-sim-BUILD``       Reset test and short job on that netlist
+   ``pnr-sim``             The same on both netlists
+   ``pnr-netlist``         Both ``pnr-synth-top-BUILD``, then ``pnr-sim``
    ======================= ==================================================
 
 The units are named ``ax-ingest``, ``rx-ingest``, ``wipe``, ``peak``,
@@ -610,24 +612,16 @@ build, and the wires between units are not timed.
 5.6 Netlist Simulation
 ----------------------
 
-``make pnr-sim-BUILD`` runs ``dv/netlist/tb_netlist.sv`` on the netlist of
-``pnr-synth-top-BUILD`` in four states from X, with the ASAP7 cell models
-without timing and the project's macro models. The test holds both resets
-for ten front-end cycles, requires every control output (PREADY, the AXI
-valid and ready outputs) to be 0 from the third cycle of reset, and
-requires them, irq and PSLVERR to be known from the second cycle after
-reset on. It then reads ID, BUILD, VERSION, STATUS, IRQ_ENABLE and CONTROL
-and compares each with its reset value from ``doc/interface.rst``.
+``make pnr-sim`` runs the top-level testbench on the netlists of
+``pnr-synth-top-ax`` and ``pnr-synth-top-rx`` (794,066 and 792,398 cells),
+with the ASAP7 cell models without timing and the project's macro models.
+Each netlist gets a reset test from X in four states and one short job to
+its record, which is compared with the model. The tests, the checks on the
+control outputs and the results are given in section 9 of the verification
+plan.
 
-Both builds pass (``make pnr-sim-ax`` and ``make pnr-sim-rx``), on
-netlists of 781,275 cells (offload) and 795,905 cells (receiver). The test
-fails as it should on a copy of the offload netlist whose register unit
-never sees the reset: its outputs are X in reset.
-
-The top-level testbench of ``dv/tb`` cannot run on a netlist, because its
-monitors are bound to the buses between the units, which the netlist does
-not keep by name, and the AXI memory model takes its requests from one of
-them. A job from submission to its record has therefore not been simulated
-on a netlist. The offload netlist of 781,275 cells ran at about 61 core
-cycles per second on idle, so the 106,000 cycles of ``dual_short`` would
-take at least half an hour even with the monitors in place.
+The job runs in four states from X in the offload build. The receiver
+build's job spends nearly all its cycles capturing a slot at the front-end
+rate, which is too long for a four-state run, so it runs in the
+simulator's compiled mode in two states, and the four-state reset test
+alone checks that build's outputs from X.

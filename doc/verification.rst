@@ -1075,3 +1075,107 @@ checker a window write before the previous bin has read that phase.
 injected signal with every record equal to the model. None of the five has
 been analysed.
 
+
+9. Netlist Simulation
+=====================
+
+The synthesized netlist of each build at the layout size (``make
+pnr-synth-top-BUILD``) is simulated by the top-level testbench, compiled
+from ``dv/netlist/tb_netlist.f`` with the ASAP7 cell models without timing
+and the project's macro models. The netlist keeps the top-level ports and
+none of the buses between units, so the file list binds no monitor and the
+run is started with ``+SBK_NETLIST``. The AXI memory then serves every
+burst by its address, the link state of the front end is read from
+SLOT_STATUS, and every record is compared with the model in all 32 words.
+
+``sbk_netlist_checker`` is bound to the top of the netlist. PREADY and, in
+the offload build, ARVALID, RREADY, AWVALID, WVALID and BREADY must be 0 at
+every core edge of a reset after its first, because the reset has then
+acted on them. From the end of the first reset on, these outputs, irq and
+PSLVERR must be known at every core edge. A netlist test fails when the
+checker has seen no cycle after reset.
+
+9.1 Tests
+---------
+
+Two tests run on each netlist, as listed below.
+
+.. table:: Netlist tests
+
+   ============== ============================================================
+   Test           Checks
+   ============== ============================================================
+   netlist_reset  Reset from X, ID and BUILD, VERSION and STATUS read-only,
+                  CONTROL at its reset value, IRQ_ENABLE as the bring-up
+                  wrote it, then 32 idle cycles
+   netlist_job    The same registers, then one pilot job on the L5 pilot code
+                  with K = 2, one bin and W = 64. The pilot and noise code
+                  sets are loaded over APB, the snapshot is served by the AXI
+                  memory (offload) or captured into slot 0 from the front end
+                  (receiver), and the record is read from the ring and
+                  compared with the model. The injected phase, bin and
+                  combination must be the strongest peak
+   ============== ============================================================
+
+The job is the shortest that reaches a record at the layout size. On the
+RTL it takes 14,150 core cycles in the offload build, with 11,000 from
+submission to record. The receiver build needs 842,000, because a capture
+fills the whole slot of 28,160 samples at the front-end rate of one sample
+every 29.3 core cycles, which takes 828,000. The same test runs on the RTL
+in the per-landing target, with the monitors in place
+(``top_ax_netlist_job`` and ``top_rx_netlist_job``).
+
+9.2 Running
+-----------
+
+The netlist tests run outside CI, after ``make pnr-synth-top-ax`` and
+``make pnr-synth-top-rx``, with the targets below. Each writes its log to
+``build/pnr/sim-TEST-BUILD/sim.log``, which ends with the mode and the wall
+time of the run.
+
+.. table:: Netlist simulation targets
+
+   ======================= ===================================================
+   Target                  Action
+   ======================= ===================================================
+   ``pnr-sim``             Both tests on both netlists
+   ``pnr-sim-BUILD``       Both tests on the netlist of one build
+   ``pnr-sim-reset-BUILD`` netlist_reset, four states from X
+   ``pnr-sim-job-BUILD``   netlist_job, in the mode that ``NETLIST_JOB_STATES``
+                           gives for the build
+   ======================= ===================================================
+
+9.3 Results
+-----------
+
+The results below were measured with seed 65 on the netlists of this
+revision, on the 8-core machine under a load of 40 to 70 from other work,
+so the wall times are about three times those of an idle machine. The
+processor time is given beside them.
+
+.. table:: Netlist test results
+
+   ======================= ======== ========== ================ ===============
+   Target                  Mode     Result     Core cycles      Wall (CPU) s
+   ======================= ======== ========== ================ ===============
+   ``pnr-sim-reset-ax``    Four     Pass       320              30
+   ``pnr-sim-reset-rx``    Four     Pass       590              23
+   ``pnr-sim-job-ax``      Four     Pass, the  14,150           487 (172)
+                                    record
+                                    equal to
+                                    the model
+   ``pnr-sim-job-rx``      Compiled Not        842,000          Not
+                                    finished                    finished
+   ======================= ======== ========== ================ ===============
+
+Both checks fail as they should on altered copies of the offload netlist.
+With two mantissa bits of the statistic swapped at the input of
+``u_peak``, the job's record differs from the model in four peak
+statistics. With the reset input of ``u_regs`` tied high, the checker
+reports PREADY, AWVALID and WVALID unknown in reset.
+
+A four-state run of the offload netlist simulates about 90 core cycles per
+second of processor time and a compiled run of the receiver netlist about
+280, whose build takes about three minutes of processor time. The receiver
+job therefore misses the aim of about 15 minutes a build. A four-state run
+of it would take about three hours.
