@@ -1164,8 +1164,10 @@ processor time is given beside them.
                                     record
                                     equal to
                                     the model
-   ``pnr-sim-job-rx``      Compiled Not        842,000          Not
-                                    finished                    finished
+   ``pnr-sim-job-rx``      Compiled Pass, the  842,000          3,810 (3,090)
+                                    record
+                                    equal to
+                                    the model
    ======================= ======== ========== ================ ===============
 
 Both checks fail as they should on altered copies of the offload netlist.
@@ -1174,8 +1176,13 @@ With two mantissa bits of the statistic swapped at the input of
 statistics. With the reset input of ``u_regs`` tied high, the checker
 reports PREADY, AWVALID and WVALID unknown in reset.
 
+In both job runs the injected phase, bin and combination were recovered.
+The receiver job was run with the build and run commands of
+``pnr-sim-job-rx`` by hand, in another folder. Its time is that of the
+build (458 s, 240 s of processor time) and of the run (3,352 s, 2,846 s).
+
 A four-state run of the offload netlist simulates about 90 core cycles per
-second of processor time and a compiled run of the receiver netlist about
-280, whose build takes about three minutes of processor time. The receiver
-job therefore misses the aim of about 15 minutes a build. A four-state run
-of it would take about three hours.
+second of processor time, and a compiled run of the receiver netlist about
+300. The receiver job therefore misses the aim of about 15 minutes a build
+by a factor of three even on an idle machine, and a four-state run of it
+would take about two and a half hours of processor time.
