@@ -1150,8 +1150,7 @@ time of the run.
 
 The results below were measured with seed 65 on the netlists of this
 revision, on the 8-core machine under a load of 40 to 70 from other work,
-so the wall times are about three times those of an idle machine. The
-processor time is given beside them.
+so the processor time is given beside the wall time.
 
 .. table:: Netlist test results
 
@@ -1183,6 +1182,6 @@ build (458 s, 240 s of processor time) and of the run (3,352 s, 2,846 s).
 
 A four-state run of the offload netlist simulates about 90 core cycles per
 second of processor time, and a compiled run of the receiver netlist about
-300. The receiver job therefore misses the aim of about 15 minutes a build
-by a factor of three even on an idle machine, and a four-state run of it
+300. The receiver job therefore takes more than three times the aim of about
+15 minutes a build even on an idle machine, and a four-state run of it
 would take about two and a half hours of processor time.
