@@ -1105,7 +1105,7 @@ Two tests run on each netlist, as listed below.
    ============== ============================================================
    Test           Checks
    ============== ============================================================
-   netlist_reset  Reset from X, ID and BUILD, VERSION and STATUS read-only,
+   netlist_reset  Reset from X, ID and BUILD, VERSION read-only, STATUS 0,
                   CONTROL at its reset value, IRQ_ENABLE as the bring-up
                   wrote it, then 32 idle cycles
    netlist_job    The same registers, then one pilot job on the L5 pilot code
@@ -1117,8 +1117,7 @@ Two tests run on each netlist, as listed below.
                   combination must be the strongest peak
    ============== ============================================================
 
-The job is the shortest that reaches a record at the layout size. On the
-RTL it takes 14,150 core cycles in the offload build, with 11,000 from
+On the RTL the job test takes 14,150 core cycles in the offload build, with 11,000 from
 submission to record. The receiver build needs 842,000, because a capture
 fills the whole slot of 28,160 samples at the front-end rate of one sample
 every 29.3 core cycles, which takes 828,000. The same test runs on the RTL
