@@ -249,15 +249,18 @@ NETLIST_CELLS     = $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) $(NETLIST_CELL_DIR)/
 # $(call netlist_sim_cmd,NETLIST,FILES.f,EXTRA,DEFINES,SEED,PLUSARGS,STATES,DUT)
 netlist_sim_cmd = $(if $(filter compiled,$(7)),$(call netlist_compiled_cmd,$(1),$(2),$(3),$(4),$(5),$(6)),$(call netlist_event_cmd,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)))
 
-netlist_event_cmd = timeout $(NETLIST_TIMEOUT) $(SIM) $(SIM_FLAGS) \
-  --cache cache \
-  -nospecify \
-  $(addprefix +define+,$(4)) \
+# Defines, cells, macro models, netlist, testbench and model
+netlist_sources = $(addprefix +define+,$(4)) \
   $(addprefix -v ,$(NETLIST_CELLS)) \
   -f $(MACRO_MODELS_F) \
   $(1) \
   -f $(2) \
-  $(3) \
+  $(3)
+
+netlist_event_cmd = timeout $(NETLIST_TIMEOUT) $(SIM) $(SIM_FLAGS) \
+  --cache cache \
+  -nospecify \
+  $(call netlist_sources,$(1),$(2),$(3),$(4)) \
   --top tb \
   --seed $(5) \
   $(if $(filter two,$(7)),$(call sim_two_state,$(5),$(8))) \
@@ -270,12 +273,7 @@ NETLIST_VLT_FLAGS := --binary --timing --timescale 1ns/1ps \
 
 # The build's messages go to build.log
 netlist_compiled_cmd = $(SIM) verilate $(NETLIST_VLT_FLAGS) \
-  $(addprefix +define+,$(4)) \
-  $(addprefix -v ,$(NETLIST_CELLS)) \
-  -f $(MACRO_MODELS_F) \
-  $(1) \
-  -f $(2) \
-  $(3) \
+  $(call netlist_sources,$(1),$(2),$(3),$(4)) \
   --top-module tb \
   -Mdir verilator \
   -o sim \
