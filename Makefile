@@ -273,8 +273,9 @@ $(foreach b,$(BUILDS),pnr-synth-top-$(b)): pnr-synth-top-%: FORCE
 	  { tail -n 20 $(PNR_DIR)/top-$*/synth/synth.log; exit 1; }
 
 # Netlist tests, run by the top-level testbench through the ports alone.
-# The reset test starts from X in four states. The job test takes each
-# build's own mode from NETLIST_JOB_STATES (see doc/implementation.rst).
+# The reset test starts from X in four states. The receiver build's job
+# spends most of its cycles capturing a slot, which is too long for four
+# states, so it runs in the compiled two-state mode (NETLIST_JOB_STATES).
 NETLIST_TESTS       := reset job
 NETLIST_MODEL       := $(TOP_TB_MODEL)
 NETLIST_SEED        ?= 65
