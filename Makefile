@@ -280,13 +280,14 @@ PNR_SDC          := syn/sbk.sdc
 PNR_CONFIG       := pnr/config.mk
 PNR_CORES        ?= 4
 
-.PHONY: pnr pnr-report pnr-eq \
+.PHONY: pnr pnr-report pnr-eq pnr-netlist \
         $(foreach l,$(LAYOUTS),pnr-$(l) pnr-synth-$(l) pnr-flow-$(l) pnr-report-$(l) pnr-eq-$(l)) \
         $(foreach b,$(BUILDS),pnr-synth-top-$(b) pnr-sim-$(b))
 
-# Every unit in turn, then the figures and the proofs
+# Every unit in turn, then the figures, the proofs and the netlist tests
 pnr: $(foreach l,$(PNR_LAYOUTS),pnr-$(l))
 	@$(MAKE) --no-print-directory pnr-report pnr-eq
+	@$(MAKE) --no-print-directory pnr-netlist
 
 pnr-report: $(foreach l,$(PNR_LAYOUTS),pnr-report-$(l))
 
@@ -312,17 +313,45 @@ $(foreach b,$(BUILDS),pnr-synth-top-$(b)): pnr-synth-top-%: FORCE
 	$(call synth_cmd,$($*.top),$($*.files),$(SYNTH_SDC),$(PNR_DIR)/top-$*/synth,$($*.units),$($*.resets),$($*.crossing),$(SYNTH_LIBS),SBK_LAYOUT_SIZE) || \
 	  { tail -n 20 $(PNR_DIR)/top-$*/synth/synth.log; exit 1; }
 
-# Reset from X and the global registers, on the netlist of each build
-$(foreach b,$(BUILDS),pnr-sim-$(b)): pnr-sim-%: FORCE
-	@test -f $(PNR_DIR)/top-$*/synth/netlist.v || { echo "pnr-sim $*: no netlist, run pnr-synth-top-$*"; exit 1; }
-	@mkdir -p $(PNR_DIR)/sim-$* && \
-	  for entry in $(SOURCE_ENTRIES); do ln -sfn $(CURDIR)/$$entry $(PNR_DIR)/sim-$*/$$entry; done
-	cd $(PNR_DIR)/sim-$* && start=$$(date +%s) && \
-	  $(call netlist_sim_cmd,$(abspath $(PNR_DIR)/top-$*/synth/netlist.v),dv/netlist/tb_netlist.sv,tb_netlist,$(if $(filter rx,$*),SBK_TB_RX)) \
-	  > sim.log 2>&1; status=$$?; \
-	  echo "wall $$(( $$(date +%s) - start )) s" >> sim.log; \
-	  tail -n 3 sim.log; \
-	  test $$status -eq 0 && grep -q '^$(SIM_PASS_MARK)' sim.log
+# Netlist tests, run by the top-level testbench through the ports alone.
+# The reset test starts from X in four states. The receiver build's job
+# spends most of its cycles capturing a slot, which is too long for four
+# states, so it runs in the compiled two-state mode (NETLIST_JOB_STATES).
+NETLIST_TESTS       := reset job
+NETLIST_MODEL       := $(TOP_TB_MODEL)
+NETLIST_SEED        ?= 65
+NETLIST_TIMEOUT     ?= 7200
+NETLIST_TB_F        := dv/netlist/tb_netlist.f
+rx.netlist_defines  := SBK_TB_RX
+reset.netlist_test  := netlist_reset
+job.netlist_test    := netlist_job
+NETLIST_JOB_STATES  ?= ax:four rx:compiled
+netlist_states       = $(if $(filter job,$(2)),$(patsubst $(1):%,%,$(filter $(1):%,$(NETLIST_JOB_STATES))),four)
+
+.PHONY: pnr-sim $(foreach b,$(BUILDS),$(foreach t,$(NETLIST_TESTS),pnr-sim-$(t)-$(b)))
+
+pnr-sim: $(foreach b,$(BUILDS),$(foreach t,$(NETLIST_TESTS),pnr-sim-$(t)-$(b)))
+
+# Both builds synthesized at the layout size, then every netlist test
+pnr-netlist: $(foreach b,$(BUILDS),pnr-synth-top-$(b))
+	@$(MAKE) --no-print-directory pnr-sim
+
+$(foreach b,$(BUILDS),pnr-sim-$(b)): pnr-sim-%: pnr-sim-reset-% pnr-sim-job-%
+
+# $(1) build, $(2) test
+define netlist_sim_rule
+pnr-sim-$(2)-$(1): FORCE
+	@test -f $(PNR_DIR)/top-$(1)/synth/netlist.v || { echo "pnr-sim $(1): no netlist, run pnr-synth-top-$(1)"; exit 1; }
+	@rm -f $(PNR_DIR)/sim-$(2)-$(1)/sim.log && $(call work_dir,$(PNR_DIR)/sim-$(2)-$(1))
+	@cd $(PNR_DIR)/sim-$(2)-$(1) && start=$$$$(date +%s) && \
+	  $(call netlist_sim_cmd,$(abspath $(PNR_DIR)/top-$(1)/synth/netlist.v),$(NETLIST_TB_F),$(NETLIST_MODEL),SBK_LAYOUT_SIZE $($(1).netlist_defines),$(NETLIST_SEED),+SBK_TEST=$($(2).netlist_test) +SBK_SEED=$(NETLIST_SEED) +SBK_NETLIST,$(call netlist_states,$(1),$(2)),$($(1).top)) \
+	  > sim.log 2>&1; status=$$$$?; \
+	  echo "$(2) test, $(call netlist_states,$(1),$(2)) mode, wall $$$$(( $$$$(date +%s) - start )) s, exit $$$$status" >> sim.log; \
+	  grep -E '^\[|^TEST' sim.log | tail -n 6; tail -n 1 sim.log; \
+	  test $$$$status -eq 0 && grep -q '^$(SIM_PASS_MARK)' sim.log
+endef
+
+$(foreach b,$(BUILDS),$(foreach t,$(NETLIST_TESTS),$(eval $(call netlist_sim_rule,$(b),$(t)))))
 
 $(foreach l,$(LAYOUTS),pnr-report-$(l)): pnr-report-%: FORCE
 	@$(call pnr_report_cmd,$(PNR_DIR)/$*/flow,$($*.top),$*) | tee $(PNR_DIR)/$*/summary.txt

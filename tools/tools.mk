@@ -244,19 +244,46 @@ pnr_report_cmd = python3 $(PNR_REPORT) $(1) --top $(2) --name $(3)
 NETLIST_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_CELLS     = $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) $(NETLIST_CELL_DIR)/empty.v
 
-# Four-state from X, with the cells' timing off. Run from the test's own
-# folder, see work_dir.
-# $(call netlist_sim_cmd,NETLIST,TB,TOP,DEFINES)
-netlist_sim_cmd = $(SIM) $(SIM_FLAGS) \
-  --cache cache \
-  -nospecify \
-  $(addprefix +define+,$(4)) \
+# The cells' timing is off. STATES four keeps every variable in four states
+# from X, two starts the DUT from random two-state values, and compiled
+# builds a two-state model with the simulator's compiled mode, then runs it.
+# Run from the test's own folder, see work_dir.
+# $(call netlist_sim_cmd,NETLIST,FILES.f,EXTRA,DEFINES,SEED,PLUSARGS,STATES,DUT)
+netlist_sim_cmd = $(if $(filter compiled,$(7)),$(call netlist_compiled_cmd,$(1),$(2),$(3),$(4),$(5),$(6)),$(call netlist_event_cmd,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8)))
+
+# Defines, cells, macro models, netlist, testbench and model
+netlist_sources = $(addprefix +define+,$(4)) \
   $(addprefix -v ,$(NETLIST_CELLS)) \
   -f $(MACRO_MODELS_F) \
   $(1) \
-  $(2) \
-  --top $(3) \
-  --seed 1
+  -f $(2) \
+  $(3)
+
+netlist_event_cmd = timeout $(NETLIST_TIMEOUT) $(SIM) $(SIM_FLAGS) \
+  --cache cache \
+  -nospecify \
+  $(call netlist_sources,$(1),$(2),$(3),$(4)) \
+  --top tb \
+  --seed $(5) \
+  $(if $(filter two,$(7)),$(call sim_two_state,$(5),$(8))) \
+  $(6)
+
+NETLIST_VLT_FLAGS := --binary --timing --timescale 1ns/1ps \
+                     -Wno-fatal -Wno-lint -Wno-style \
+                     --x-assign unique --x-initial unique \
+                     -j 4 --build-jobs 4
+
+# The build's messages go to build.log
+netlist_compiled_cmd = $(SIM) verilate $(NETLIST_VLT_FLAGS) \
+  $(call netlist_sources,$(1),$(2),$(3),$(4)) \
+  --top-module tb \
+  -Mdir verilator \
+  -o sim \
+  > build.log 2>&1 && \
+  timeout $(NETLIST_TIMEOUT) verilator/sim \
+  +verilator+seed+$(5) \
+  +verilator+rand+reset+2 \
+  $(6)
 
 # =============================================================================
 # Equivalence (eqcheck)
