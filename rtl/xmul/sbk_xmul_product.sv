@@ -23,10 +23,12 @@ module sbk_xmul_product
   output logic      [SIDE_W-1:0] out_side
 );
 
-  localparam int STAGES = 8;
+  localparam int STAGES = 9;
   localparam int CODE_W = MANT_W + 1;  // room for a negated component
   localparam int LOW_W = 9;
   localparam int HIGH_W = CODE_W - LOW_W;
+  localparam int PIECE_W = 5;
+  localparam int PIECE_PROD_W = MANT_W + PIECE_W + 1;
   localparam int PART_W = MANT_W + HIGH_W + 1;
   localparam int SUM_W = PART_W + 1;
   localparam int FULL_W = 2 * MANT_W + 2;
@@ -42,6 +44,7 @@ module sbk_xmul_product
   localparam int JOIN_TOP_W = JOIN_W - JOIN_SEG_W;
 
   typedef logic signed [CODE_W-1:0] code_t;
+  typedef logic signed [PIECE_PROD_W-1:0] piece_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [FULL_W-1:0] full_t;
@@ -70,6 +73,9 @@ module sbk_xmul_product
   sbk_cplx_t   [ LANES-1:0]                           op_x;
   code_t       [ LANES-1:0]                           op_c_re;
   code_t       [ LANES-1:0]                           op_c_im;
+
+  // pieces of the partial products, two per code digit
+  piece_t      [ LANES-1:0][        3:0][        3:0] piece;
 
   // partial products, low and high code digits
   part_t       [ LANES-1:0][        3:0]              part_low;
@@ -124,28 +130,46 @@ module sbk_xmul_product
   // ===========================================================================
 
   // Each 18 x 19 product is split on the code operand into a 9-bit unsigned
-  // low digit and a 10-bit signed high digit, half a multiply per stage.
-  function automatic part_t digit_low(input logic signed [MANT_W-1:0] a,
-                                      input logic [LOW_W-1:0] digit);
-    digit_low = part_t'(a) * part_t'($signed({1'b0, digit}));
+  // low digit and a 10-bit signed high digit. Each digit is multiplied in two
+  // 5-bit pieces, the top piece of the high digit signed, and the pieces are
+  // joined in the next stage. A whole digit in one stage missed the clock in
+  // the netlist.
+  function automatic piece_t piece_unsigned(input logic signed [MANT_W-1:0] a,
+                                            input logic [PIECE_W-1:0] digit);
+    piece_unsigned = piece_t'(a) * piece_t'($signed({1'b0, digit}));
   endfunction
 
-  function automatic part_t digit_high(input logic signed [MANT_W-1:0] a,
-                                       input logic signed [HIGH_W-1:0] digit);
-    digit_high = part_t'(a) * part_t'(digit);
+  function automatic piece_t piece_signed(input logic signed [MANT_W-1:0] a,
+                                          input logic signed [PIECE_W-1:0] digit);
+    piece_signed = piece_t'(a) * piece_t'(digit);
+  endfunction
+
+  function automatic part_t piece_join(input piece_t low, input piece_t high);
+    piece_join = part_t'(low) + (part_t'(high) <<< PIECE_W);
   endfunction
 
   // terms: 0 xr cr, 1 xi ci, 2 xi cr, 3 xr ci
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      part_low[l][0]  <= digit_low(op_x[l].re, op_c_re[l][LOW_W-1:0]);
-      part_low[l][1]  <= digit_low(op_x[l].im, op_c_im[l][LOW_W-1:0]);
-      part_low[l][2]  <= digit_low(op_x[l].im, op_c_re[l][LOW_W-1:0]);
-      part_low[l][3]  <= digit_low(op_x[l].re, op_c_im[l][LOW_W-1:0]);
-      part_high[l][0] <= digit_high(op_x[l].re, op_c_re[l][CODE_W-1:LOW_W]);
-      part_high[l][1] <= digit_high(op_x[l].im, op_c_im[l][CODE_W-1:LOW_W]);
-      part_high[l][2] <= digit_high(op_x[l].im, op_c_re[l][CODE_W-1:LOW_W]);
-      part_high[l][3] <= digit_high(op_x[l].re, op_c_im[l][CODE_W-1:LOW_W]);
+      for (int t = 0; t < 4; t++) begin
+        logic signed [MANT_W-1:0] x;
+        code_t                    c;
+        x = (t == 0 || t == 3) ? op_x[l].re : op_x[l].im;
+        c = (t == 0 || t == 2) ? op_c_re[l] : op_c_im[l];
+        piece[l][t][0] <= piece_unsigned(x, c[PIECE_W-1:0]);
+        piece[l][t][1] <= piece_unsigned(x, PIECE_W'(c[LOW_W-1:PIECE_W]));
+        piece[l][t][2] <= piece_unsigned(x, c[LOW_W+PIECE_W-1:LOW_W]);
+        piece[l][t][3] <= piece_signed(x, c[CODE_W-1:LOW_W+PIECE_W]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int t = 0; t < 4; t++) begin
+        part_low[l][t]  <= piece_join(piece[l][t][0], piece[l][t][1]);
+        part_high[l][t] <= piece_join(piece[l][t][2], piece[l][t][3]);
+      end
     end
   end
 
@@ -234,15 +258,15 @@ module sbk_xmul_product
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < 2; c++) begin
-        if (shift[5] == '0) shifted[l][c] <= ROUND_W'(exact[l][c]);
-        else shifted[l][c] <= ROUND_W'(exact[l][c] >>> (shift[5] - 1'b1));
+        if (shift[6] == '0) shifted[l][c] <= ROUND_W'(exact[l][c]);
+        else shifted[l][c] <= ROUND_W'(exact[l][c] >>> (shift[6] - 1'b1));
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      if (shift[6] == '0) begin
+      if (shift[7] == '0) begin
         out_data[l].re <= shifted[l][0][MANT_W-1:0];
         out_data[l].im <= shifted[l][1][MANT_W-1:0];
       end else begin
