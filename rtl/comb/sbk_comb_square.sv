@@ -7,7 +7,7 @@ module sbk_comb_square
   import sbk_comb_pkg::*;
 #(
     localparam int PROD_W     = 2 * HALF_W,
-    localparam int PIECE_W    = 6,
+    localparam int PIECE_W    = 4,
     localparam int PIECES     = (HALF_W + PIECE_W - 1) / PIECE_W,
     localparam int PART_W     = HALF_W + PIECE_W,
     localparam int SUM_W      = PROD_W + 1,
@@ -72,6 +72,10 @@ module sbk_comb_square
   // ===========================================================================
   // Products of 11-bit halves in slices
   // ===========================================================================
+
+  // Slices of 4 bits keep each partial product to four rows. With 6-bit
+  // slices the netlist came within 15 ps of the clock on these paths, which
+  // start at the magnitude registers with their full fan-out.
 
   for (genvar c = 0; c < 2; c++) begin : g_component
     logic [HALF_W-1:0] upper;
