@@ -108,11 +108,13 @@ read_sdc $arg(sdc)
 # just meets the period. The netlist as written has no buffering or sizing,
 # so it then misses the clock by some 150 ps on every such path, however
 # short the stage (one more pipeline stage in the spectrum multiplier only
-# bought area). The aim of 0.9 makes the estimate meet 90 % of the period,
-# which leaves 167 ps for that difference and for the run-to-run movement
-# of the estimate. The constraint file keeps the 600 MHz clock; this only
-# builds for a shorter one, and reports still time against the SDC.
-set_layout_estimate -figures {pin_trees 8 hand_over 0 aim 0.9}
+# bought area). The aim of 0.85 makes the estimate meet 85 % of the period,
+# which leaves 250 ps for that difference and for the run-to-run movement
+# of the estimate. At 0.9 (167 ps) the multipliers behind heavily loaded
+# operand registers still missed by up to 36 ps in one build or the other,
+# depending on the run. The constraint file keeps the 600 MHz clock; this
+# only builds for a shorter one, and reports still time against the SDC.
+set_layout_estimate -figures {pin_trees 8 hand_over 0 aim 0.85}
 
 # A run for layout also writes the inner stages for the equivalence check.
 if {$arg(stages) ne ""} {
