@@ -121,15 +121,19 @@ serves both checks. ``synth-hold-BUILD`` and ``synth-report`` read what
 the last ``synth-BUILD`` left, so after a change of the RTL the whole
 ``make synth`` must be run again.
 
-Synthesis builds for 90 % of the core period: ``tools/synth.tcl`` sets the
-aim of the layout estimate to 0.9. The synthesis tool spends every picosecond that
-its estimate leaves spare on area, with ripple adders and array
-multipliers, so at the full period every such stage meets the estimate
-exactly and misses the clock by 100 to 150 ps in the netlist as written,
-which has no buffering or sizing yet; one more pipeline stage in the
-spectrum multiplier bought area and no slack. The constraint file keeps
-the 600 MHz clock, and every report times against it. The aim cost 0.3 %
-of the offload build's area.
+Synthesis builds for 85 % of the core period: ``tools/synth.tcl`` sets the
+aim of the layout estimate to 0.85. The synthesis tool spends every
+picosecond that its estimate leaves spare on area, with ripple adders and
+array multipliers, so at the full period every such stage meets the
+estimate exactly and misses the clock by 100 to 150 ps in the netlist as
+written, which has no buffering or sizing yet. An extra pipeline stage
+alone therefore buys area and little slack. With an aim of 0.9, the
+multipliers behind heavily loaded operand registers missed by up to 36 ps
+in one build or the other, and which of them missed changed with every
+change of the text (section 4.5). The constraint file keeps the 600 MHz
+clock, and every report times against it. Against an aim of 0.9 on the
+same RTL, the aim of 0.85 cost 0.3 % of the offload build's area and less
+than 0.1 % of the receiver's.
 
 The summary fails when a report, one of its sections or a line that it
 needs is missing or cannot be parsed, when no netlist was written, when
@@ -183,36 +187,33 @@ wires and clock tree that layout adds. The netlist slack is timed on the
 netlist as written, with ideal clocks and before any buffering or sizing,
 so it overstates a miss wherever a small cell drives a large load. The
 estimate moves by some tens of picoseconds between runs after small changes
-of the RTL, and the netlist slack by up to 100 ps, because any change of
+of the RTL, and the netlist slack by up to 150 ps, because any change of
 the text draws the cells anew. All figures below were measured by ``make
-synth`` at the full size, with the synthesis aim of this revision, on the
-RTL of this revision before its last two scheduler changes (the turn
-distance of section 2.6 of the interface specification and the job begin
-after the previous job's end), which touch a few gates of ``u_sched``.
+synth`` at the full size, with the synthesis aim and the RTL of this
+revision.
 
 .. table:: Synthesis totals at the slow corner
 
    ============================== ============ ============ ===============
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
-   Cells, macros included         857,138      858,558      ``make synth``
-   Registers                      169,492      169,980      ``make synth``
-   Area, um2                      660,972      472,922      ``make synth``
+   Cells, macros included         885,340      879,717      ``make synth``
+   Registers                      175,404      175,892      ``make synth``
+   Area, um2                      664,977      476,442      ``make synth``
    Macros                         278          222          ``make synth``
-   Setup slack, estimate, ps      +87          +96          ``make synth``
-   Worst slack, netlist, ps       \-36.2       \-1.8        ``make synth``
-   Total negative slack, netlist  \-90.7 ps    \-3.3 ps     ``make synth``
-   Failing endpoints, netlist     6            2            ``make synth``
+   Setup slack, estimate, ps      +112         +104         ``make synth``
+   Worst slack, netlist, ps       +80.7        +48.3        ``make synth``
+   Total negative slack, netlist  0 ps         0 ps         ``make synth``
+   Failing endpoints, netlist     0            0            ``make synth``
    ============================== ============ ============ ===============
 
-The failing netlist paths of the receiver build are five digit sums of the
-spectrum multiplier ``sbk_xmul_product`` (``op_c_re`` and ``op_c_im`` to
-``part_high`` and ``part_low``) and one partial product of a
-full-code-space lane of ``u_comb`` at \-0.1 ps. Those of the offload build
-are partial products of a full-code-space lane (``magnitude`` to
-``partials``). The run before the slot numbers, the early turn and the read
-address reset were merged met the clock in both netlists (section 4.5). Hold is timed at the fast
-corner and given in section 4.7.
+Both netlists meet the clock, and no endpoint of either lies within 20 ps
+of the limit. The latest netlist path of the receiver build is a partial
+product of a squaring lane of ``u_comb`` stage 2 (``magnitude`` to
+``partials``), and that of the offload build a twiddle product of FFT stage
+7 (``real_mag_q`` to ``partial_q``). Section 4.5 gives the fixes and the
+runs that led here. Hold is timed at the fast corner and given in section
+4.7.
 
 4.2 Units
 ---------
@@ -228,14 +229,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  6,209    1,354     188,680    864        56     +281.7   18
-   u_wipe    36,244   7,676     5,309      5,309      0      +45.9    23
-   u_fft     231,083  30,785    85,632     30,250     91     +4.9     24
-   u_xmul    60,611   14,258    230,283    8,757      84     \-36.2   18
-   u_comb    436,717  96,688    137,103    65,622     36     \-0.1    25
-   u_peak    37,515   7,258     5,181      5,181      0      +111.9   26
-   u_sched   18,723   4,592     3,299      2,722      7      +35.7    29
-   u_regs    29,868   6,881     5,475      4,099      4      +139.4   21
+   u_ingest  6,212    1,354     188,681    865        56     +270.1   23
+   u_wipe    36,829   7,676     5,365      5,365      0      +94.5    25
+   u_fft     231,564  30,785    85,514     30,133     91     +83.7    29
+   u_xmul    65,127   15,794    231,085    9,559      84     +142.9   21
+   u_comb    459,992  101,064   140,416    68,936     36     +80.7    25
+   u_peak    37,111   7,258     5,151      5,151      0      +193.0   26
+   u_sched   18,573   4,592     3,289      2,712      7      +138.9   22
+   u_regs    29,766   6,881     5,465      4,089      4      +218.7   22
    ========= ======== ========= ========== ========== ====== ======== =====
 
 .. table:: Units, offload build (``make synth``)
@@ -243,14 +244,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  4,811    1,087     1,760      659        4      +102.9   28
-   u_wipe    36,622   7,756     5,357      5,357      0      +0.6     24
-   u_fft     231,773  30,785    85,682     30,300     91     +9.8     25
-   u_xmul    62,736   14,374    230,513    8,987      84     +35.5    26
-   u_comb    433,927  96,688    136,682    65,202     36     \-1.8    25
-   u_peak    37,098   7,258     5,120      5,120      0      +40.7    24
-   u_sched   20,909   4,962     3,584      3,007      7      +3.7     11
-   u_regs    30,417   7,070     4,207      4,207      0      +125.1   26
+   u_ingest  4,833    1,087     1,761      661        4      +167.1   35
+   u_wipe    36,708   7,756     5,368      5,368      0      +66.6    22
+   u_fft     237,375  30,785    86,198     30,816     91     +48.3    24
+   u_xmul    64,812   15,910    231,097    9,570      84     +69.1    22
+   u_comb    446,354  101,064   138,989    67,509     36     +54.3    27
+   u_peak    37,608   7,258     5,191      5,191      0      +123.0   26
+   u_sched   21,182   4,962     3,606      3,029      7      +114.8   25
+   u_regs    30,564   7,070     4,213      4,213      0      +149.0   25
    ========= ======== ========= ========== ========== ====== ======== =====
 
 4.3 Macros
@@ -275,20 +276,22 @@ The macros of each build, counted by kind, are given below.
 
 The latest register paths of the layout estimate are listed below, with
 their slack against the 1,666.7 ps clock. ``estimate.rpt`` and the
-summary list the same paths against the aim of 1,500 ps, so their slacks
-there are 166.7 ps lower.
+summary list the same paths against the aim of 1,416.7 ps, so their
+slacks there are 250 ps lower.
 
 .. table:: Latest paths of the estimate (``make synth``)
 
    ======== ========= ====== ================================================
    Build    Slack ps  Depth  From and to
    ======== ========= ====== ================================================
-   Offload  +96       29     u_comb/u_stage2.part_aligned to
+   Receiver +112      26     u_fft/g_stage[12] rotation (out_data) to
+                             u_fft/g_stage[13] crossing (out_beat)
+   Receiver +125      28     u_fft/g_stage[12] rotation (out_data) to
+                             u_fft/g_stage[13] crossing (out_data)
+   Offload  +104      28     u_comb/u_stage2.part_aligned to
                              u_comb/u_stage2.trial_value
-   Receiver +87       27     u_fft/g_stage[0] delay line (out_q) to
-                             u_fft/g_stage[0] delay line (high_q)
-   Receiver +93       27     u_fft/g_stage[0] delay line (out_q) to
-                             u_fft/g_stage[0] delay line (low_q)
+   Offload  +120      24     u_fft/g_stage[13] twiddle (out_data) to
+                             u_fft/g_stage[14] crossing (out_beat)
    ======== ========= ====== ================================================
 
 4.5 Timing Fixes and Remaining Misses
@@ -299,9 +302,9 @@ Before the synthesis aim and the first fixes below, the netlist slack was
 endpoints in each build, and the estimate \+20 ps and \-15 ps. The changes
 of the RTL for timing are:
 
-* Synthesis aim of 0.9 (section 3). Alone, on the earlier RTL, it brought
-  the offload build to \-10.6 ps in the netlist and \+77 ps by the
-  estimate (``tools/synth.tcl`` run by hand with the arguments of ``make
+* Synthesis aim of 0.9, now 0.85 (section 3). Alone, on the earlier RTL,
+  0.9 brought the offload build to \-10.6 ps in the netlist and \+77 ps
+  by the estimate (``tools/synth.tcl`` run by hand with the arguments of ``make
   synth-ax``).
 * The spectrum store registers its write port with the bank decoded. The
   output window's write logic had run through the bank decode and address
@@ -310,8 +313,22 @@ of the RTL for timing are:
 * The spectrum multiplier ``sbk_xmul_product`` splits its 30-bit digit sums
   and 29-bit digit join into two registered segments of at most 15 bits
   each. Synthesis had built them as ripple chains of 28 full adders that
-  missed the clock by up to 75 ps by the estimate. The product takes 8
+  missed the clock by up to 75 ps by the estimate. The product took 8
   cycles instead of 6.
+* The spectrum multiplier multiplies each code digit in two 5-bit pieces,
+  the top piece of the high digit signed, and adds the two pieces of a
+  digit in the next stage. Whole 9-bit and 10-bit digits had been built as
+  arrays of up to ten rows behind the heavily loaded operand registers, and
+  the receiver netlist missed by 36.2 ps on five of them (``op_c_re`` and
+  ``op_c_im`` to ``part_high`` and ``part_low``, ``make synth`` on the RTL
+  before the last two scheduler changes). The product takes 9 cycles
+  instead of 8. The 16 credits of the FFT input queue count the products
+  in flight, so the stream is not slowed.
+* The squaring lanes of the combiner slice the products of the 11-bit
+  halves into 4-bit pieces instead of 6-bit ones, so no partial product has
+  more than four rows. The same run missed by 1.8 ps in the offload netlist
+  on two of them in a full-code-space lane (``magnitude`` to ``partials``).
+  The results and the latency are unchanged.
 * The FFT twiddle sum stage splits each shifted partial product at the
   rounding point, so it adds 16-bit low parts and 22-bit high parts in
   place of a 38-bit sum, and the rounding stage adds the low carry. The
@@ -355,11 +372,42 @@ clock in both builds by the estimate (+179 ps receiver, +136 ps offload)
 and in the netlist (+5.2 ps receiver, +43.7 ps offload, no failing
 endpoint), and none of the 1,000 latest netlist endpoints lay in the float
 conversion. A second run, after a change of the reports only, wrote the
-same netlist. The run on the merged RTL (section 4.1) meets the estimate
-in both builds but misses in the netlist by 36.2 ps on six endpoints
-(receiver) and by 1.8 ps on two (offload). The receiver's misses are in the
-spectrum multiplier, which met at +64.3 ps in the run before, so the new
-text moved them (section 4.1). No RTL change has yet been made for them.
+same netlist. The run on the merged RTL before its last two scheduler
+changes met the estimate in both builds but missed in the netlist by
+36.2 ps on six endpoints (receiver) and by 1.8 ps on two (offload), in the
+spectrum multiplier, which had met at +64.3 ps in the run before, and in a
+full-code-space lane.
+
+The runs of ``make synth`` since then are listed below. Each changed the
+text and so drew the cells anew.
+
+.. table:: Recent runs of ``make synth``, netlist and estimate slack in ps
+
+   =========================== ========== ========== ========== ==========
+   RTL, synthesis aim          Receiver   Receiver   Offload    Offload
+                               netlist    estimate   netlist    estimate
+   =========================== ========== ========== ========== ==========
+   Merged RTL, 0.9             +43.7      +171       +13.3      +143
+   With both fixes, 0.9        +25.4      +161       \-33.9     +49
+   With both fixes, 0.85       +80.7      +112       +48.3      +104
+   =========================== ========== ========== ========== ==========
+
+On the merged RTL, both netlists met the clock. The spectrum
+multiplier was at +116.0 ps (receiver) and +49.7 ps (offload), and the
+latest offload paths were squaring lanes of stage 2 (+13.3 ps) and
+twiddle products of the FFT (+14.1 ps). With the two fixes at the aim of
+0.9, the squaring lanes moved to +71.8 ps (receiver) and +50.9 ps
+(offload), and the digit pieces of the spectrum multiplier were at
++25.4 ps and +39.3 ps.
+The offload netlist then missed by 33.9 ps at a twiddle product of FFT
+stage 11 (``real_mag_q`` to ``partial_q``) and by 1.1 ps at a Farrow stage
+of ``u_wipe``, both outside the changed units. The aim of 0.85 (section 3)
+was taken for that reason. With it, both netlists meet the clock, the
+receiver at a squaring lane of stage 2 and the offload build at a twiddle
+product of FFT stage 7, and no endpoint of either build lies within 20 ps
+of the limit. The digit pieces of the spectrum multiplier are at +142.9 ps
+(receiver) and +69.1 ps (offload), and the squaring lanes at +80.7 ps and
++96.7 ps.
 
 4.6 Parked Records
 ------------------
@@ -374,9 +422,9 @@ synthesis keeps 2,948 as registers. Their figures are given below.
    ============================== ============ ============
    Figure                         Receiver     Offload
    ============================== ============ ============
-   Cells                          10,989       10,978
+   Cells                          10,968       11,001
    Registers                      2,948        2,948
-   Area, um2                      1,562.6      1,565.2
+   Area, um2                      1,559.7      1,565.7
    Register area, um2             859.6        859.6
    ============================== ============ ============
 
@@ -399,11 +447,11 @@ are listed below.
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
    Worst hold slack, ps           \-19.6       \-23.5       ``make synth``
-   Total negative hold slack, ps  \-20,663     \-24,760     ``make synth``
-   Failing hold endpoints         1,900        2,150        ``make synth``
+   Total negative hold slack, ps  \-20,247     \-24,644     ``make synth``
+   Failing hold endpoints         1,903        2,155        ``make synth``
    Worst into flip-flops, ps      +11.7        +11.7        ``make synth``
    Worst into macro inputs, ps    \-11.5       \-11.9       ``make synth``
-   Worst from inputs, ps          +78.9        +36.7        ``make synth``
+   Worst from inputs, ps          +79.6        +36.7        ``make synth``
    Worst to outputs, ps           \-19.6       \-23.5       ``make synth``
    ============================== ============ ============ ===============
 
