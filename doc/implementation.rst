@@ -654,8 +654,14 @@ the cells and macros, and slacks are the worst register, port and
 crossing paths after extraction. The first eight layouts took 12 to 21
 minutes each on four threads of a loaded eight-core machine. The other
 fourteen ran on two threads each (``PNR_CORES=2``), up to eight at a
-time, and took 12 to 31 minutes each. The last two layouts ran later on
-two threads each and took about one minute each. Every layout of section
+time, and took 12 to 31 minutes each. The two lane layouts of stage 2
+ran later on two threads each and took about one minute each. The rows of
+``xmul-feed``, ``comb-full`` and ``comb-square`` were measured again after
+the spectrum product was split over one more stage and the squaring lanes
+were sliced in 4-bit pieces, with synthesis aiming at 85 % of the period
+(section 3). Those three layouts took about three minutes each, three at
+a time on a lightly loaded machine. The other rows were synthesized with
+the earlier aim of 90 %. Every layout of section
 5.1 has been laid out, so both builds are covered but for stage 1 of the
 combiner and the rest of stage 2 (section 5.5).
 
@@ -674,7 +680,7 @@ combiner and the rest of stage 2 (section 5.5).
    rx-regs        32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all 41,727 0
    ax-regs        32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all 43,078 0
    fft            24,091   25,980   0      3,467    +246.6 +46.7  +532.2 +19.6  all 28,341 0
-   xmul-feed      28,574   33,464   0      4,866    +206.9 +42.1  +448.0 +12.9  all 36,832 0
+   xmul-feed      35,225   39,815   0      5,650    +263.8 +42.8  +469.9 +14.0  all 43,685 0
    xmul-spectrum  11,588   21,290   80     31,266   +48.7  +34.4  +656.6 +15.8  all 24,033 0
    xmul-code      11,195   16,039   20     9,186    +527.7 +56.6  +580.5 +31.3  all 16,767 0
    xmul-sequencer 5,078    7,052    0      871      +266.5 +23.8  +460.6 +24.1  all 7,646  0
@@ -682,12 +688,12 @@ combiner and the rest of stage 2 (section 5.5).
    xmul-window    1,606    2,068    0      248      +211.5 +30.4  +425.1 +30.7  all 2,403  0
    xmul-interlock 1,606    1,832    0      231      +262.0 +31.4  +452.4 +26.5  all 1,999  0
    comb-control   26,735   34,436   0      4,380    +224.3 +40.6  +430.6 +23.9  all 35,188 0
-   comb-full      22,821   26,189   0      3,700    +283.2 +38.7  +463.4 +12.7  all 28,926 0
+   comb-full      23,450   27,041   0      3,818    +325.1 +41.6  +480.8 +14.1  all 29,930 0
    comb-operands  12,976   15,627   0      1,889    +217.7 +48.7  +700.9 +16.7  all 20,247 0
    comb-order     11,554   11,962   0      1,700    +625.1 +50.7  +880.1 +16.8  all 11,990 0
    comb-noise     4,436    4,760    0      687      +231.8 +38.6  +857.4 +15.7  all 5,409  0
    comb-planes    3,908    14,172   40     16,042   +470.8 +61.6  +807.8 +26.7  all 17,790 0
-   comb-square    2,386    2,587    0      393      +226.2 +40.8  +694.1 +14.8  all 3,146  0
+   comb-square    2,574    2,792    0      427      +252.4 +37.3  +708.7 +15.6  all 3,394  0
    comb-float     464      570      0      75       +321.7 +38.8  +743.2 +13.2  all 632    0
    ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
 
@@ -727,7 +733,7 @@ within its budget of 3,000 s fails. The results are listed below.
    rx-regs        Equivalent   195 s        Any value (constant x in the RTL)
    ax-regs        Equivalent   140 s        Any value (constant x in the RTL)
    fft            Equivalent   211 s        Any value (constant x in the RTL)
-   xmul-feed      Equivalent   410 s        Any value (constant x in the RTL)
+   xmul-feed      Equivalent   60 s         Any value (constant x in the RTL)
    xmul-spectrum  Equivalent   107 s        Must agree (none found)
    xmul-code      Equivalent   258 s        Any value (constant x in the RTL)
    xmul-sequencer Equivalent   47 s         Any value (constant x in the RTL)
@@ -735,12 +741,12 @@ within its budget of 3,000 s fails. The results are listed below.
    xmul-window    Equivalent   11 s         Must agree (none found)
    xmul-interlock Equivalent   10 s         Any value (constant x in the RTL)
    comb-control   Equivalent   69 s         Any value (constant x in the RTL)
-   comb-full      Equivalent   440 s        Must agree (none found)
+   comb-full      Equivalent   21 s         Must agree (none found)
    comb-operands  Equivalent   24 s         Must agree (none found)
    comb-order     Equivalent   50 s         Must agree (none found)
    comb-noise     Equivalent   17 s         Must agree (none found)
    comb-planes    Equivalent   9 s          Must agree (none found)
-   comb-square    Equivalent   8 s          Must agree (none found)
+   comb-square    Equivalent   4 s          Must agree (none found)
    comb-float     Equivalent   6 s          Must agree (none found)
    ============== ============ ============ =====================================
 
