@@ -206,7 +206,7 @@ software reads it from its result ring.
    * - Bin time of E5a jobs, dual at K = 10 and pilot at K = 20, W = 2,048, offload build, measured against no limit
      - top_ax_bin_interval_e5a_dual, top_ax_bin_interval_e5a_pilot (acceptance)
    * - Every control output known from the end of reset, design started from X
-     - top_rx_four_state, top_ax_four_state (known issue)
+     - top_rx_four_state, top_ax_four_state
    * - L5 pilot mode, 180 accesses per phase
      - comb_*, model_numpy, top_ax_l5_pilot_k20
    * - Use case 2: pilot mode at K = 20 on the L5 20-chip and E5a 100-chip pilot codes

@@ -118,10 +118,6 @@ top_test_four_state = $(call sim_test_four_state,top_$(2)_$(1),$(if $(filter ax,
 $(eval $(call top_test_four_state,four_state,ax,four_state,95,SBK_LAYOUT_SIZE))
 $(eval $(call top_test_four_state,four_state,rx,four_state,96,SBK_LAYOUT_SIZE))
 
-# M_AXI_ARADDR bits 39:8 are X from the first cycle after reset until the
-# first read burst is issued, with ARVALID low. Every other output is known
-# and the record matches the model.
-KNOWN_FAILING += top_ax_four_state
 # Priority kills after a discard, every cycle to 24 and every 8 to 200
 $(eval $(call top_test,kill_offsets,ax,kill_offsets,93,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=0 +SBK_KILL_LAST=12))
 $(eval $(call top_test,kill_offsets_mid,ax,kill_offsets,94,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=13 +SBK_KILL_LAST=24))
