@@ -73,22 +73,29 @@ sim_cmd = $(SIM) $(SIM_FLAGS) \
 
 VERILATOR        := verilator
 VERILATOR_VERSION := $(VERILATOR) --version
-VLT_SIM_FLAGS    := --binary --timing --assert --timescale 1ns/1ps \
+VLT_SIM_FLAGS    := --timing --assert --timescale 1ns/1ps \
                     --coverage-line --coverage-user \
                     -Wno-fatal -Wno-lint -Wno-style \
                     --x-assign unique --x-initial unique
 
 # Single test, every core
-VLT_TEST_FLAGS   := -j $(NPROC) --build-jobs $(NPROC)
+VLT_TEST_FLAGS   := --binary -j $(NPROC) --build-jobs $(NPROC)
 
-# Coverage model of many runs, built beside others. The output is split
-# and gathered into twice as many files as jobs, compiled at low
-# optimisation. Every file also loads the model's precompiled header, so
-# hundreds of small files cost more than a few large ones.
-# $(call vlt_cov_flags,JOBS,GROUPS)
-vlt_cov_flags    = -j $(1) --build-jobs $(1) \
-                    --output-split 4000 --output-split-cfuncs 2000 --output-groups $(2) \
-                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Coverage model of many runs, written as C++ only and compiled by
+# vlt_compile_cmd. The output is split and gathered into GROUPS files.
+# Every file also loads the model's precompiled header, so hundreds of
+# small files cost more than a few large ones.
+# $(call vlt_cov_flags,GROUPS)
+vlt_cov_flags    = --cc --exe --main \
+                    --output-split 4000 --output-split-cfuncs 2000 --output-groups $(1)
+
+# The compile runs as a sub-make of the caller, so its jobs take slots of
+# the caller's job server. The caller marks the recipe line with "+".
+# The evaluation code is optimised, the run-once code is not.
+VLT_CXX_OPT      := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
+# $(call vlt_compile_cmd,DIR,TOP)
+vlt_compile_cmd  = $(MAKE) --no-print-directory -C $(1)/verilator -f V$(2).mk $(VLT_CXX_OPT)
 
 # $(call vlt_build_cmd,FILES.f,TOP,EXTRA,DEFINES,DIR,OPTIONS)
 vlt_build_cmd = $(VERILATOR) $(VLT_SIM_FLAGS) $(6) \
