@@ -32,6 +32,14 @@ check_size        = $(lastword $(subst -, ,$(1)))
 # Test fragments
 # =============================================================================
 
+# Tests that run longest in both simulators, longest first. A parallel run
+# starts them first, so that none is left running alone at the end.
+LONG_TESTS       := top_ax_share_hold top_ax_retry_tag_reuse top_ax_kill_own_context \
+                    top_rx_slot_race top_ax_kill_offsets top_ax_kill_offsets_mid \
+                    top_ax_kill_offsets_wide top_ax_share top_ax_boundary_idle_four \
+                    top_ax_share_rotated top_ax_kill_offsets_far
+long_first        = $(filter $(1),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(1))
+
 include $(sort $(wildcard dv/*/tests.mk))
 include dv/coverage/coverage.mk
 
@@ -39,7 +47,7 @@ include dv/coverage/coverage.mk
 # Top targets
 # =============================================================================
 
-.PHONY: all tools lint elab test formal mutants acceptance clean FORCE
+.PHONY: all ci ci-jobs tools lint elab test formal mutants acceptance clean FORCE
 
 all: lint elab test formal
 
@@ -81,7 +89,9 @@ lint-slang-%: FORCE
 # Elaboration
 # =============================================================================
 
-elab: $(foreach c,$(CHECKS),elab-$(c))
+ELAB_TARGETS     := $(foreach c,$(CHECKS),elab-$(c))
+
+elab: $(ELAB_TARGETS)
 
 elab-%: FORCE
 	@mkdir -p $(BUILD_DIR)/elab
@@ -94,25 +104,78 @@ elab-%: FORCE
 # Tests
 # =============================================================================
 
+TEST_RESULTS     := $(foreach t,$(call long_first,$(TESTS)),$(BUILD_DIR)/$(t)/result)
+FORMAL_RESULTS   := $(foreach t,$(FORMAL_TESTS),$(BUILD_DIR)/$(t)/result)
+
 # Every test runs, in parallel, and the summary decides the exit status.
 test:
 ifneq ($(strip $(TESTS)),)
-	@$(MAKE) --no-print-directory -j$(NPROC) \
-	  $(foreach t,$(TESTS),$(BUILD_DIR)/$(t)/result)
+	@$(MAKE) --no-print-directory -j$(NPROC) $(TEST_RESULTS)
 endif
 	@scripts/summarize_tests.sh $(BUILD_DIR) "$(TESTS)" "$(KNOWN_FAILING)"
 
 # Every proof, in parallel, each printing its result and time as it ends
 formal:
 ifneq ($(strip $(FORMAL_TESTS)),)
-	@$(MAKE) --no-print-directory -j$(NPROC) \
-	  $(foreach t,$(FORMAL_TESTS),$(BUILD_DIR)/$(t)/result)
+	@$(MAKE) --no-print-directory -j$(NPROC) $(FORMAL_RESULTS)
 endif
 	@scripts/summarize_tests.sh $(BUILD_DIR) "$(FORMAL_TESTS)" "$(FORMAL_KNOWN_FAILING)"
 
-# One-line RTL faults, each applied to a copy and run against its check
+# =============================================================================
+# Mutants
+# =============================================================================
+
+# One-line RTL faults, each applied to a copy and run against its check.
+# Equivalence rows and rows checked by a receiver test take longest and
+# start first.
+MUTANT_TABLE     := dv/mutants/mutants.tsv
+MUTANT_DIR       := $(BUILD_DIR)/mutants
+mutant_rows       = $(shell awk -F '\t' 'NR > 1 && $$1 != "" && ($(1)) { print $$1 }' $(MUTANT_TABLE))
+MUTANT_LONG_IDS  := $(call mutant_rows,$$6 == "eqy" || $$6 ~ /^top_rx/)
+MUTANT_IDS       := $(MUTANT_LONG_IDS) $(filter-out $(MUTANT_LONG_IDS),$(call mutant_rows,1))
+MUTANT_OUTCOMES  := $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id).outcome)
+
 mutants:
-	@scripts/run_mutants.sh
+	@$(MAKE) --no-print-directory -j$(NPROC) $(MUTANT_OUTCOMES)
+	@MUTANT_DIR=$(MUTANT_DIR) scripts/run_mutants.sh --summary
+
+$(MUTANT_OUTCOMES): $(MUTANT_DIR)/%.outcome: FORCE
+	@MUTANT_DIR=$(MUTANT_DIR) scripts/run_mutants.sh --row $*
+
+# =============================================================================
+# CI
+# =============================================================================
+
+# Lint, elaboration, tests, proofs, coverage and mutants in one graph, so
+# that every core stays busy until the last job. Make starts ready jobs in
+# the order of the list, so the coverage models come first and the short
+# jobs last. Every job runs even after a failure (-k), and then every
+# summary is printed before the exit status is decided.
+CI_JOBS          := $(COV_BUILD_TARGETS) \
+                    $(foreach id,$(MUTANT_LONG_IDS),$(MUTANT_DIR)/$(id).outcome) \
+                    $(COV_RUN_TARGETS) \
+                    $(MUTANT_OUTCOMES) \
+                    $(TEST_RESULTS) \
+                    $(FORMAL_RESULTS) \
+                    $(LINT_TARGETS) \
+                    $(ELAB_TARGETS)
+
+ci-jobs: $(CI_JOBS)
+
+ci:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target ci-jobs || status=1; \
+	echo "ci: jobs took $$(( $$(date +%s) - start )) s"; \
+	echo "ci: tests"; \
+	scripts/summarize_tests.sh $(BUILD_DIR) "$(TESTS)" "$(KNOWN_FAILING)" || status=1; \
+	echo "ci: proofs"; \
+	scripts/summarize_tests.sh $(BUILD_DIR) "$(FORMAL_TESTS)" "$(FORMAL_KNOWN_FAILING)" || status=1; \
+	echo "ci: coverage"; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	echo "ci: mutants"; \
+	MUTANT_DIR=$(MUTANT_DIR) scripts/run_mutants.sh --summary || status=1; \
+	echo "ci: $$(( $$(date +%s) - start )) s, exit $$status"; \
+	exit $$status
 
 # Full-size jobs and long measurements, outside the per-landing run
 acceptance:

@@ -4,6 +4,10 @@
 # =============================================================================
 #
 # Usage: scripts/run_mutants.sh [ID ...]
+#        scripts/run_mutants.sh --row ID
+#        scripts/run_mutants.sh --summary
+# --row runs one row and writes its outcome, so that make can schedule the
+# rows beside other work, and --summary reports the outcomes that are there.
 # The test column of a row names a make test, "eqy" for an equivalence run of
 # formal/mutants/ID.eqy, or "waived: REASON". MUTANT_JOBS rows run at once.
 # A row listed in the open table with its reason still runs, an equivalence
@@ -15,7 +19,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
-work_root=build/mutants
+work_root=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 waiver_limit=2
 open_table=${MUTANT_OPEN_TABLE:-dv/mutants/open.tsv}
@@ -25,6 +29,18 @@ if [[ ! -f $table ]]; then
   echo "run_mutants: no table $table"
   exit 1
 fi
+
+mode=all
+case ${1:-} in
+  --row)
+    mode=row
+    shift
+    ;;
+  --summary)
+    mode=summary
+    shift
+    ;;
+esac
 
 # Every row, unless ids are named
 if [[ $# -gt 0 ]]; then
@@ -105,13 +121,13 @@ run_one() {
   mv "$work/$file.mutant" "$work/$file"
 
   # A build error is not a kill
-  if ! make -C "$work" --no-print-directory BUILD_DIR=build "build-$test" > "$work/build.log" 2>&1; then
+  if ! env MAKEFLAGS= MAKELEVEL= make -C "$work" --no-print-directory BUILD_DIR=build "build-$test" > "$work/build.log" 2>&1; then
     echo "broken does not build ($work/build.log)" > "$work.outcome"
     return
   fi
 
   # A wall-clock time-out decides nothing; the testbench's cycle watchdog does
-  if make -C "$work" --no-print-directory BUILD_DIR=build "test-$test" > "$work/test.log" 2>&1; then
+  if env MAKEFLAGS= MAKELEVEL= make -C "$work" --no-print-directory BUILD_DIR=build "test-$test" > "$work/test.log" 2>&1; then
     outcome="survived $test"
   elif grep -q "timed out" "$work/build/$test/result" 2> /dev/null; then
     outcome="not-run $test timed out"
@@ -126,17 +142,28 @@ run_one() {
 # =============================================================================
 
 mkdir -p "$work_root"
-running=0
-for id in "${ids[@]}"; do
-  rm -f "$work_root/$id.outcome"
-  run_one "$id" &
-  running=$((running + 1))
-  if [[ $running -ge $jobs ]]; then
-    wait -n || true
-    running=$((running - 1))
-  fi
-done
-wait
+
+if [[ $mode == row ]]; then
+  for id in "${ids[@]}"; do
+    rm -f "$work_root/$id.outcome"
+    run_one "$id"
+  done
+  exit 0
+fi
+
+if [[ $mode == all ]]; then
+  running=0
+  for id in "${ids[@]}"; do
+    rm -f "$work_root/$id.outcome"
+    run_one "$id" &
+    running=$((running + 1))
+    if [[ $running -ge $jobs ]]; then
+      wait -n || true
+      running=$((running - 1))
+    fi
+  done
+  wait
+fi
 
 declare -A count=([killed]=0 [survived]=0 [broken]=0 [not-run]=0 [equivalent]=0 [waived]=0 [open]=0)
 for id in "${ids[@]}"; do

@@ -12,10 +12,8 @@ COV_BRANCH_TARGET := 90
 COV_ERROR_LIMIT  := +verilator+error+limit+20
 LCOV             := lcov --rc branch_coverage=1
 
-# Models built at once, and compile jobs of each
-COV_PARALLEL     ?= 2
-COV_BUILD_JOBS   ?= $(shell echo $$(( ($(NPROC) + $(COV_PARALLEL) - 1) / $(COV_PARALLEL) )))
-COV_GROUPS       ?= $(shell echo $$(( 2 * $(COV_BUILD_JOBS) )))
+# C++ files of a model
+COV_GROUPS       ?= $(NPROC)
 
 COV_SOURCES      := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \
                       -o -name '*.f' -o -name '*.cpp' -o -name '*.h' -o -name '*.c' \) 2> /dev/null)
@@ -52,9 +50,15 @@ endef
 
 $(foreach b,$(COV_BUILDS),$(eval $(call cov_build_vars,$(b))))
 
-# Top level first, because its models take longest
-COV_TOP_BUILDS     := $(foreach b,$(COV_BUILDS),$(if $(COV_BINDS.$($(b).cov_top)),$(b)))
-COV_BUILD_ORDER    := $(COV_TOP_BUILDS) $(filter-out $(COV_TOP_BUILDS),$(COV_BUILDS))
+# Top level first, because its models and runs take longest, and the
+# receiver before the offload build
+COV_TOP_BUILDS     := $(sort $(foreach b,$(COV_BUILDS),$(if $(COV_BINDS.$($(b).cov_top)),$(b))))
+COV_BUILD_ORDER    := $(filter tb_rx%,$(COV_TOP_BUILDS)) $(filter-out tb_rx%,$(COV_TOP_BUILDS)) \
+                      $(filter-out $(COV_TOP_BUILDS),$(COV_BUILDS))
+COV_RUN_ORDER      := $(call long_first,$(foreach b,$(COV_BUILD_ORDER),$($(b).cov_runs)))
+
+COV_BUILD_TARGETS  := $(foreach b,$(COV_BUILD_ORDER),$(COV_DIR)/$(b)/verilator/sim)
+COV_RUN_TARGETS    := $(foreach r,$(COV_RUN_ORDER),$(COV_DIR)/runs/$(r)/status)
 
 # Runs that fail under Verilator, each listed with its reason. Their data
 # is merged when the run left any.
@@ -70,17 +74,16 @@ COV_UNLISTED      = $(filter-out $(COV_RUNS) $(SCRIPT_TESTS) %_numpy,$(TESTS))
 
 .PHONY: coverage coverage-build coverage-run coverage-report coverage-annotate
 
-# The models are built a few at once, because each compiles on several
-# cores and a top-level model takes gigabytes. The runs then share every
-# core. A run is repeated only when its model is rebuilt.
+# Builds and runs share one job server, so the runs of a small model start
+# while a top-level model still compiles. A run is repeated only when its
+# model is rebuilt.
 coverage:
-	@$(MAKE) -f $(COV_TOP_MAKEFILE) --no-print-directory -j$(COV_PARALLEL) coverage-build
 	@$(MAKE) -f $(COV_TOP_MAKEFILE) --no-print-directory -j$(NPROC) coverage-run
 	@$(MAKE) -f $(COV_TOP_MAKEFILE) --no-print-directory coverage-report
 
-coverage-build: $(foreach b,$(COV_BUILD_ORDER),$(COV_DIR)/$(b)/verilator/sim)
+coverage-build: $(COV_BUILD_TARGETS)
 
-coverage-run: $(foreach r,$(COV_RUNS),$(COV_DIR)/runs/$(r)/status)
+coverage-run: $(COV_BUILD_TARGETS) $(COV_RUN_TARGETS)
 
 # Merge, keep rtl/, apply the exclusions, then the summary. The check fails
 # on a run that failed or left no data, on a figure below its target and on
@@ -110,18 +113,19 @@ coverage-annotate:
 
 # The model takes the time at which the build started. Verilator leaves an
 # unchanged model alone, and a source edited while the build runs must still
-# be newer than the model.
+# be newer than the model. The compile is a sub-make, marked with "+" so
+# that its jobs share this make's slots.
 # $(call cov_build_rule,BUILD)
 define cov_build_rule
 $(COV_DIR)/$(1)/verilator/sim: $(COV_SOURCES)
 	@$(call work_dir,$(COV_DIR)/$(1))
 	@touch $(COV_DIR)/$(1)/build.start
-	@echo "coverage build $(1): $(words $($(1).cov_runs)) runs"
-	@start=$$$$(date +%s); \
+	+@start=$$$$(date +%s); \
 	cd $(COV_DIR)/$(1) && \
-	  $(call vlt_build_cmd,$($(1).cov_files),$($(1).cov_top),$($(1).cov_extra),$($(1).cov_defines),.,$(call vlt_cov_flags,$(COV_BUILD_JOBS),$(COV_GROUPS))) \
-	  > build.log 2>&1 || { tail -n 30 build.log; exit 1; }; \
-	echo "coverage build $(1): $$$$(( $$$$(date +%s) - start )) s"
+	  $(call vlt_build_cmd,$($(1).cov_files),$($(1).cov_top),$($(1).cov_extra),$($(1).cov_defines),.,$(call vlt_cov_flags,$(COV_GROUPS))) \
+	  > build.log 2>&1 && \
+	  $(call vlt_compile_cmd,.,$($(1).cov_top)) >> build.log 2>&1 || { tail -n 30 build.log; exit 1; }; \
+	echo "coverage build $(1): $(words $($(1).cov_runs)) runs, $$$$(( $$$$(date +%s) - start )) s"
 	@touch -r $(COV_DIR)/$(1)/build.start $$@
 endef
 
