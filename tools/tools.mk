@@ -91,8 +91,9 @@ vlt_cov_flags    = --cc --exe --main \
 
 # The compile runs as a sub-make of the caller, so its jobs take slots of
 # the caller's job server. The caller marks the recipe line with "+".
-# The evaluation code is optimised, the run-once code is not.
-VLT_CXX_OPT      := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+# A receiver run took as long at -O2 as at -O1, so the cheaper compile is
+# kept.
+VLT_CXX_OPT      := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # $(call vlt_compile_cmd,DIR,TOP)
 vlt_compile_cmd  = $(MAKE) --no-print-directory -C $(1)/verilator -f V$(2).mk $(VLT_CXX_OPT)
