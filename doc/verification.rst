@@ -18,8 +18,9 @@ build under Verilator, which measures line and branch coverage.
 1. Checks Run in CI
 ===================
 
-CI runs ``make lint elab test formal coverage mutants`` on every landing. The six
-targets are described in the following table.
+CI runs ``make ci`` on every landing. It runs the six targets of the
+following table as one parallel graph (section 1.1), and each of them can
+also be run alone.
 
 .. table:: CI targets
 
@@ -45,6 +46,82 @@ targets are described in the following table.
 Every Verilator waiver is in ``lint/waivers.vlt`` with its reason, and slang
 runs with the options in ``lint/slang.opts``. A lint or elaboration step
 fails when its file list is missing.
+
+1.1 Run Time
+------------
+
+``make ci`` gives every job of the six targets to one make with ``nproc``
+slots: each lint and elaboration step, test, proof, coverage model,
+coverage run and mutant row. A coverage model is written as C++ by
+Verilator and compiled by a sub-make that takes its compile jobs from the
+same slots. Make starts the ready jobs in the order of its list, which is
+the coverage models, the equivalence rows and receiver rows of the mutant
+table, the coverage runs, the other mutant rows, the tests, the proofs,
+and lint and elaboration last. Among the tests and among the coverage
+runs, those named in ``LONG_TESTS`` in the Makefile start first, and the
+other receiver runs come before the offload runs. Every job runs even when
+another fails, and the summaries of the tests, proofs, coverage and
+mutants are printed at the end, each of which can fail the run.
+
+The times of the targets run one after the other, as CI ran them before,
+are listed below. They were taken from the files of a clean clone of the
+previous revision on the 8-core machine with little other work.
+
+.. table:: CI time with the targets in turn
+
+   ============ ========== ==============================================
+   Target       Wall       Note
+   ============ ========== ==============================================
+   lint         114 s      eight steps, one at a time
+   elab         7 s
+   test         1,056 s    155 tests, 8,152 s of runs in all
+   formal       95 s       20 proofs
+   coverage     2,635 s    11 models in 885 s, two at a time, then 148
+                           runs in 1,735 s (12,633 s in all)
+   mutants      787 s      38 rows, 3,719 s in all, of which the C22
+                           proof takes its limit of 600 s
+   whole run    78.5 min
+   ============ ========== ==============================================
+
+The jobs add up to about 27,000 core seconds, of which the coverage runs
+take 12,600, the tests 8,200 and the mutant rows 3,700. On 8 cores no
+schedule can bring that under about 57 minutes, so the half hour that CI
+aims at needs faster simulation, not only a better order. The following
+were tried or examined.
+
+.. table:: Changes tried for the CI time
+
+   =========================== ============================================
+   Change                      Result
+   =========================== ============================================
+   One graph for all targets,  Adopted. The cores no longer idle while lint
+   longest jobs first          runs alone, while two models compile or at
+                               the end of each target.
+   Model compile under make's  Adopted. A model no longer holds a fixed
+   job slots                   share of the cores.
+   ``OPT_FAST=-O2`` instead of Not adopted. Run side by side,
+   -O1                         ``top_rx_dual_short`` took 150 s of user
+                               time against 137 s at -O1, and the receiver
+                               model took 505 s of CPU to compile.
+   ``--x-assign fast``         Not tried. The unique X values are drawn
+                               once at the start and only read in the
+                               evaluation code.
+   Toggle coverage off         Already off. Only line, branch and user
+                               coverage are collected.
+   ``--threads`` for the       Not tried. Threads add CPU time, and the run
+   receiver runs               is limited by CPU time, not by its longest
+                               job.
+   Three run options of the    No gain. ``top_ax_dual_short`` took 31 to
+   simulator of record         40 s with each against 31 s without.
+   Shared compile in the       Not needed. A top-level compile takes about
+   simulator                   6 s of a test's 20 to 290 s.
+   =========================== ============================================
+
+A profile of a receiver coverage run spreads its time over the sequential
+logic of the whole design, no function above 1.7 %, with 7 % in the
+assertion controls. Each simulated core cycle evaluates every lane of the
+combiner, and in the unrolled loops every iteration also counts its line
+and branch coverage.
 
 2. Test Organisation
 ====================
@@ -944,18 +1021,20 @@ file or summary line, and on an exclusion that matches nothing.
 coverage run without a line of its own. The runs share one model per file
 list and size, built with the union of their C++ sources and of the
 defines that only add code (``SBK_REG_HEADER``). A test with any other
-define gets a model of its own. The models are built two at a time with
-``nproc / 2`` compile jobs each, the top-level models first, and the runs
-then go on every core with the test's own seed and plusargs. The top-level
-models also contain ``dv/coverage/sbk_cover.sv``, bound into the top.
+define gets a model of its own. The top-level models also contain
+``dv/coverage/sbk_cover.sv``, bound into the top. The models and the runs
+share ``nproc`` slots of one make, the receiver model first, then the
+offload model and the unit models. A run starts as soon as its model is
+built, with the test's own seed and plusargs, so the runs of a unit model
+go while a top-level model still compiles.
 
 A model is compiled with ``OPT_FAST=-O1``, ``OPT_SLOW=-O0`` and
 ``OPT_GLOBAL=-O1``, with its output split at 4,000 statements and gathered
-into twice as many files as compile jobs. Every file loads the model's
-precompiled header, so gathering matters more than splitting. The builds
-and runs that were measured are listed below. The machine was shared with
-other work throughout, at the load averages given, so CPU time is the
-better guide.
+into ``nproc`` files. Every file loads the model's precompiled header, so
+gathering matters more than splitting. The builds and runs of an earlier
+scheme, with two models built at a time on four compile jobs each, are
+listed below. The machine was shared with other work throughout, at the
+load averages given, so CPU time is the better guide.
 
 .. table:: Coverage build and run times
 
@@ -978,13 +1057,9 @@ better guide.
    Top-level runs, each                    110 to 1,200 s   7 to 105 s     90 to 130
    ======================================= ================ ============== ============
 
-Lower optimisation levels were not compared with these, because every
-top-level build took 18 to 29 minutes of wall time on the shared machine.
-From these CPU times the whole target is expected to take at least 16
-minutes on 8 idle cores: about 1,400 CPU seconds of builds and at least
-5,500 of runs. It is a lower bound, because the receiver runs had used
-about 100 CPU seconds each when they reached the limit, and it was not
-measured on an idle machine.
+On a clean clone with little other work the 148 runs took 12,633 s in
+all, so the target needs at least 26 minutes of 8 cores for its runs
+alone. Optimisation levels are compared in section 1.1.
 
 8.2 Exclusions
 --------------
