@@ -103,6 +103,11 @@ were tried or examined.
    -O1                         ``top_rx_dual_short`` took 150 s of user
                                time against 137 s at -O1, and the receiver
                                model took 505 s of CPU to compile.
+   ``OPT_FAST=-Os``, the       Not adopted yet. Run side by side,
+   compiler's size setting     ``top_rx_dual_short`` took 104 s of user
+                               time against 116 s at -O1, and the receiver
+                               model took 405 s of CPU to compile. It has
+                               not been run over every coverage run.
    ``--x-assign fast``         Not tried. The unique X values are drawn
                                once at the start and only read in the
                                evaluation code.
@@ -117,9 +122,9 @@ were tried or examined.
    simulator                   6 s of a test's 20 to 290 s.
    =========================== ============================================
 
-A profile of a receiver coverage run spreads its time over the sequential
-logic of the whole design, no function above 1.7 %, with 7 % in the
-assertion controls. Each simulated core cycle evaluates every lane of the
+A profile of a receiver coverage run puts 82 % of its time in the
+sequential logic of the design, spread so that no function takes more
+than 1.7 %, and 6 % in the assertion controls. Each simulated core cycle evaluates every lane of the
 combiner, and in the unrolled loops every iteration also counts its line
 and branch coverage.
 
