@@ -162,9 +162,17 @@ CI_JOBS          := $(COV_BUILD_TARGETS) \
 
 ci-jobs: $(CI_JOBS)
 
+# Make queues every job that is ready on its first pass over the list, and
+# starts that queue before any job that becomes ready later. In make ci the
+# jobs without a model therefore wait for the top-level models, or the
+# long top-level runs would be queued behind every test.
+ifeq ($(CI_HOLD),1)
+$(filter-out $(COV_BUILD_TARGETS) $(COV_RUN_TARGETS),$(CI_JOBS)): | $(COV_TOP_TARGETS)
+endif
+
 ci:
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target ci-jobs || status=1; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target CI_HOLD=1 ci-jobs || status=1; \
 	echo "ci: jobs took $$(( $$(date +%s) - start )) s"; \
 	echo "ci: tests"; \
 	scripts/summarize_tests.sh $(BUILD_DIR) "$(TESTS)" "$(KNOWN_FAILING)" || status=1; \

@@ -58,6 +58,7 @@ COV_BUILD_ORDER    := $(filter tb_rx%,$(COV_TOP_BUILDS)) $(filter-out tb_rx%,$(C
 COV_RUN_ORDER      := $(call long_first,$(foreach b,$(COV_BUILD_ORDER),$($(b).cov_runs)))
 
 COV_BUILD_TARGETS  := $(foreach b,$(COV_BUILD_ORDER),$(COV_DIR)/$(b)/verilator/sim)
+COV_TOP_TARGETS    := $(foreach b,$(COV_TOP_BUILDS),$(COV_DIR)/$(b)/verilator/sim)
 COV_RUN_TARGETS    := $(foreach r,$(COV_RUN_ORDER),$(COV_DIR)/runs/$(r)/status)
 
 # Runs that fail under Verilator, each listed with its reason. Their data
