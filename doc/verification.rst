@@ -63,6 +63,13 @@ other receiver runs come before the offload runs. Every job runs even when
 another fails, and the summaries of the tests, proofs, coverage and
 mutants are printed at the end, each of which can fail the run.
 
+Make queues every job that is ready on its first pass over the list and
+starts that queue before any job that becomes ready later. Every job of
+``make ci`` other than a coverage model or run therefore waits for the two
+top-level models. Without that wait, a run of ``make ci`` started its
+top-level coverage runs only after every test, proof and mutant row had
+ended, so the longest jobs came last.
+
 The times of the targets run one after the other, as CI ran them before,
 are listed below. They were taken from the files of a clean clone of the
 previous revision on the 8-core machine with little other work.
