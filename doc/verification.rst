@@ -129,6 +129,18 @@ were tried or examined.
    simulator                   6 s of a test's 20 to 290 s.
    =========================== ============================================
 
+``make ci`` has not yet been timed on an idle machine. One run of
+``.ci/run`` in a clean clone, made before the wait for the top-level
+models, had the machine loaded by other work to a one-minute load average
+of 10 to 104. It was stopped after 98 minutes. By then it had built the 11
+models (in 53 minutes) and run all 38 mutant rows, the 148 simulation
+tests, the 20 proofs, lint and elaboration, and 60 of the 148 coverage
+runs. The 7 script tests had not started. Every test and proof passed, and
+the two coverage runs that failed are listed as failing. Mutant rows C16
+and C21 reached the 600 s wall-clock limit of their tests under that load,
+and a time-out fails the run. At light load the same rows took 544 s and
+448 s.
+
 A profile of a receiver coverage run puts 82 % of its time in the
 sequential logic of the design, spread so that no function takes more
 than 1.7 %, and 6 % in the assertion controls. Each simulated core cycle evaluates every lane of the
