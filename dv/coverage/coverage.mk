@@ -133,6 +133,8 @@ endef
 # A failing run still counts, because its lines did execute, and the report
 # lists it. Verilator writes no coverage file when it stops at the first
 # $error, so the runs get the same error limit as the simulator of record.
+# An $error under that limit leaves the exit status at 0, so the log is
+# searched for it.
 # $(call cov_run_rule,RUN)
 define cov_run_rule
 $(COV_DIR)/runs/$(1)/status: $(COV_DIR)/$($(1).cov_build)/verilator/sim
@@ -151,6 +153,8 @@ $(COV_DIR)/runs/$(1)/status: $(COV_DIR)/$($(1).cov_build)/verilator/sim
 	  echo "FAIL simulator exit $$$$status" > status; \
 	elif ! grep -q '^$(SIM_PASS_MARK)' vsim.log; then \
 	  echo "FAIL no '$(SIM_PASS_MARK)' line in the log" > status; \
+	elif grep -q '%Error' vsim.log; then \
+	  echo "FAIL $$$$(grep -c '%Error' vsim.log) errors in the log" > status; \
 	else \
 	  echo "PASS" > status; \
 	fi; \
