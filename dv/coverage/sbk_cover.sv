@@ -38,6 +38,13 @@ module sbk_cover
     input logic         result_ready,
     input sbk_result_t  result,
 
+    // sequencer interlock
+    input logic write_waiting,
+    input logic write_allowed,
+    input logic write_full,
+    input logic hdr_pending,
+    input logic hdr_new_job,
+
     // kills, bin outcomes and contexts
     input logic                   kill_valid,
     input sbk_tag_t               kill_tag,
@@ -201,6 +208,22 @@ module sbk_cover
        >= 9 * longint'(sbk_tb_pkg::RATE_ONE));
 
   // ===========================================================================
+  // Interlock between consecutive bins
+  // ===========================================================================
+
+  // A write is waiting when the window would take it but for the interlock.
+  // A full-code-space header of the running job is held by its own rule, a
+  // first header of a job by the rule of every job start.
+  cover_interlock_write_held : cover property (@(posedge clk) disable iff (!rst_n)
+    write_waiting && !write_allowed && !write_full);
+  cover_interlock_full_write_held : cover property (@(posedge clk) disable iff (!rst_n)
+    write_waiting && !write_allowed && write_full);
+  cover_full_header_held : cover property (@(posedge clk) disable iff (!rst_n)
+    hdr_pending && !hdr_valid && hdr.mode == MODE_FULL && !hdr_new_job);
+  cover_full_header_held_new_job : cover property (@(posedge clk) disable iff (!rst_n)
+    hdr_pending && !hdr_valid && hdr.mode == MODE_FULL && hdr_new_job);
+
+  // ===========================================================================
   // Overflow, retry and abort
   // ===========================================================================
 
@@ -312,6 +335,17 @@ bind sbk_top_rx sbk_cover #(
     .result_valid    (result_bus.valid),
     .result_ready    (result_bus.ready),
     .result          (result_bus.result),
+    .write_waiting   (u_xmul.u_window.head_valid && !u_xmul.u_window.frame_empty
+                      && u_xmul.u_window.inverse && !u_xmul.u_window.killed
+                      && (u_xmul.u_window.keep != '0) && u_xmul.u_window.header_ok
+                      && !kill_bus.valid),
+    .write_allowed   (u_xmul.u_window.interlock_ok),
+    .write_full      (u_xmul.u_window.frame.full),
+    .hdr_pending     (u_xmul.hdr_pending),
+    .hdr_new_job     (!u_xmul.u_interlock.taken_valid || u_xmul.u_interlock.taken_noise
+                      || plane_bus.hdr.tag.noise
+                      || (plane_bus.hdr.tag.ctx != u_xmul.u_interlock.taken_ctx)
+                      || (plane_bus.hdr.tag.job != u_xmul.u_interlock.taken_job)),
     .kill_valid      (kill_bus.valid),
     .kill_tag        (kill_bus.tag),
     .kill_whole_job  (kill_bus.whole_job),
@@ -361,6 +395,17 @@ bind sbk_top_ax sbk_cover #(
     .result_valid    (result_bus.valid),
     .result_ready    (result_bus.ready),
     .result          (result_bus.result),
+    .write_waiting   (u_xmul.u_window.head_valid && !u_xmul.u_window.frame_empty
+                      && u_xmul.u_window.inverse && !u_xmul.u_window.killed
+                      && (u_xmul.u_window.keep != '0) && u_xmul.u_window.header_ok
+                      && !kill_bus.valid),
+    .write_allowed   (u_xmul.u_window.interlock_ok),
+    .write_full      (u_xmul.u_window.frame.full),
+    .hdr_pending     (u_xmul.hdr_pending),
+    .hdr_new_job     (!u_xmul.u_interlock.taken_valid || u_xmul.u_interlock.taken_noise
+                      || plane_bus.hdr.tag.noise
+                      || (plane_bus.hdr.tag.ctx != u_xmul.u_interlock.taken_ctx)
+                      || (plane_bus.hdr.tag.job != u_xmul.u_interlock.taken_job)),
     .kill_valid      (kill_bus.valid),
     .kill_tag        (kill_bus.tag),
     .kill_whole_job  (kill_bus.whole_job),

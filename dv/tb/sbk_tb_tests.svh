@@ -87,6 +87,8 @@ class sbk_test_runner;
       "full_space_joined": test_full_space_joined();
       "full_space_retry": test_full_space_retry();
       "full_space_mixed": test_full_space_mixed();
+      "interlock_window": test_interlock_window();
+      "interlock_full_space": test_interlock_full_space();
       "regs_map":        test_regs_map();
       "regs_rings":      test_regs_rings();
       "regs_ring_error": test_regs_ring_error();
@@ -1557,6 +1559,7 @@ class sbk_test_runner;
 
 `include "sbk_tb_tests_modes.svh"
 `include "sbk_tb_tests_full.svh"
+`include "sbk_tb_tests_interlock.svh"
 
   // ===========================================================================
   // Statistical acceptance
