@@ -368,6 +368,31 @@ module sbk_xmul_checker
       (wr_valid == 2'b11) && (wr_index[1] == wr_index[0] + PHASE_W'(NP / 2)))
   else $error("sbk_xmul: full-code-space beat without both lags");
 
+  // The first header of a job and every full-code-space header are offered
+  // only once the combiner has read every bin, and read_all stays high until
+  // the header is taken because nothing else can open a bin.
+  sbk_tag_t last_taken;
+  logic     taken_any;
+  logic     hdr_new_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_any <= 1'b0;
+    end else if (hdr_valid && hdr_ready) begin
+      taken_any  <= 1'b1;
+      last_taken <= hdr.tag;
+    end
+  end
+
+  assign hdr_new_job = !taken_any || hdr.tag.noise || last_taken.noise
+                    || (hdr.tag.ctx != last_taken.ctx) || (hdr.tag.job != last_taken.job);
+
+  assert_header_after_read_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_valid && (hdr_new_job || (hdr.mode == MODE_FULL)) |-> read_all)
+  else $error("sbk_xmul: %s header offered while the combiner has a bin open",
+              hdr_new_job ? "first" : "full-code-space");
+
   assert_full_header_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_frame_full && (wr_valid != '0) && !write_frame_header |-> !hdr_valid || (hdr.tag != write_tag))
