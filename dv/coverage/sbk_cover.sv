@@ -212,12 +212,10 @@ module sbk_cover
   // ===========================================================================
 
   // A write is waiting when the window would take it but for the interlock.
-  // A full-code-space header of the running job is held by its own rule, a
-  // first header of a job by the rule of every job start.
+  // A full-code-space write is left out, because it follows its own header,
+  // which was taken only once every other bin had been read.
   cover_interlock_write_held : cover property (@(posedge clk) disable iff (!rst_n)
     write_waiting && !write_allowed && !write_full);
-  cover_interlock_full_write_held : cover property (@(posedge clk) disable iff (!rst_n)
-    write_waiting && !write_allowed && write_full);
   cover_full_header_held : cover property (@(posedge clk) disable iff (!rst_n)
     hdr_pending && !hdr_valid && hdr.mode == MODE_FULL && !hdr_new_job);
   cover_full_header_held_new_job : cover property (@(posedge clk) disable iff (!rst_n)
