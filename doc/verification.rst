@@ -259,6 +259,10 @@ software reads it from its result ring.
      - top_ax_full_space_retry
    * - Full-code-space bins between windowed bins
      - top_ax_full_space_mixed
+   * - Window writes of the next bin held until the previous bin has read their phases, pilot mode at K = 20 on the E5a pilot code with W = W_MAX
+     - top_ax_interlock_window
+   * - Full-code-space header held until every bin has been read, within its job and after another context's windowed job
+     - top_ax_interlock_full_space
    * - Peak list, threshold and record against an independent reference, back-to-back results, kills, and a job ending right after its noise pass
      - peak_s1, peak_s2, peak_layout_s3, peak_early_end_s4
    * - Abort while the combiner buffer fills, queued jobs flushed, another context's job completes
@@ -1024,6 +1028,11 @@ and their counts are read from the merged data with ``verilator_coverage
    cover_exponent_overflow            Bin end with the overflow flag
    cover_overflow_retry               Discarded bin issued again under its tag with the safe schedule
    cover_abort_while_filling          Abort taken for the context whose final plane is being written
+   cover_interlock_write_held         Window write of a windowed bin held by the interlock
+   cover_full_header_held             Full-code-space header held until ``read_all``, after a
+                                      header of its own job
+   cover_full_header_held_new_job     Full-code-space header held until ``read_all`` as the first
+                                      header of its job
    cover_kill_in_queue                Bin kill whose named work has reached the sequencer only
    cover_kill_in_transform            Bin kill whose named work is in the wipe unit or the FFT
    cover_kill_in_combiner             Bin kill whose named bin is open in the combiner
