@@ -263,6 +263,8 @@ software reads it from its result ring.
      - top_ax_interlock_window
    * - Full-code-space header held until every bin has been read, within its job and after another context's windowed job
      - top_ax_interlock_full_space
+   * - Abort whose kill lands on the cycle in which the combiner takes a bin header, the header taken in the cycle of its own kill at least once in six rounds, the next jobs of both contexts bit-exact
+     - top_ax_kill_header_cycle
    * - Peak list, threshold and record against an independent reference, back-to-back results, kills, and a job ending right after its noise pass
      - peak_s1, peak_s2, peak_layout_s3, peak_early_end_s4
    * - Abort while the combiner buffer fills, queued jobs flushed, another context's job completes

@@ -89,6 +89,7 @@ class sbk_test_runner;
       "full_space_mixed": test_full_space_mixed();
       "interlock_window": test_interlock_window();
       "interlock_full_space": test_interlock_full_space();
+      "kill_header_cycle": test_kill_header_cycle();
       "regs_map":        test_regs_map();
       "regs_rings":      test_regs_rings();
       "regs_ring_error": test_regs_ring_error();

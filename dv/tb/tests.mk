@@ -153,6 +153,7 @@ $(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 # Window writes and full-code-space headers held behind the previous bin
 $(eval $(call top_test,interlock_window,ax,interlock_window,131,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,interlock_full_space,ax,interlock_full_space,132,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,kill_header_cycle,ax,kill_header_cycle,133,SBK_LAYOUT_SIZE))
 
 # False alarms of use case 2, four exhaustive K = 6 jobs of 16 bins on noise only
 $(eval $(call top_test,false_alarm,ax,false_alarm,60,SBK_LAYOUT_SIZE))
