@@ -1,6 +1,6 @@
-# =============================================================================
+# ======================================================================
 # tests.mk : top-level tests of the receiver and offload builds
-# =============================================================================
+# ======================================================================
 
 TOP_TB_AX_F   := dv/tb/tb_ax.f
 TOP_TB_RX_F   := dv/tb/tb_rx.f
@@ -11,9 +11,9 @@ TOP_TB_HEADER := dv/tb/sbk_tb_regs_header.c
 # $(call top_test,NAME,BUILD,TEST,SEED,DEFINES,PLUSARGS,EXTRA)
 top_test = $(call sim_test,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),sbk_top_$(2),$(TOP_TB_MODEL) $(7),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4) $(6))
 
-# =============================================================================
+# ======================================================================
 # Per-landing tests at the layout size
-# =============================================================================
+# ======================================================================
 
 $(eval $(call top_test,dual_short,ax,dual_short,11,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,random_jobs,ax,random_jobs,12,SBK_LAYOUT_SIZE))
@@ -133,9 +133,9 @@ $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e
 # up to sign (dv/tb/README.rst). The testbench now draws another stream at
 # this seed, with another bin, phase and alignment, and recovers it.
 
-# =============================================================================
+# ======================================================================
 # Single-channel, exhaustive and full-code-space jobs at the layout size
-# =============================================================================
+# ======================================================================
 
 $(eval $(call top_test,l5_pilot_k20,ax,l5_pilot_k20,41,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,e5a_pilot_k20,ax,e5a_pilot_k20,42,SBK_LAYOUT_SIZE))
@@ -153,13 +153,18 @@ $(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,netlist_job,ax,netlist_job,63,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,netlist_job,rx,netlist_job,64,SBK_LAYOUT_SIZE))
 
+# Window writes and full-code-space headers held behind the previous bin
+$(eval $(call top_test,interlock_window,ax,interlock_window,131,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,interlock_full_space,ax,interlock_full_space,132,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,kill_header_cycle,ax,kill_header_cycle,133,SBK_LAYOUT_SIZE))
+
 # False alarms of use case 2, four exhaustive K = 6 jobs of 16 bins on noise only
 $(eval $(call top_test,false_alarm,ax,false_alarm,60,SBK_LAYOUT_SIZE))
 
 
-# =============================================================================
+# ======================================================================
 # Acceptance tests at full size, with SBK_ACCEPTANCE=1
-# =============================================================================
+# ======================================================================
 
 # A full use-case-1 job takes millions of core cycles, so these stay out of
 # the per-landing run.
