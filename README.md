@@ -110,10 +110,13 @@ contracts in `doc/units.rst`.
 
 Each figure names the make target that measured it. `make acceptance`
 figures were measured by the named test alone
-(`make SBK_ACCEPTANCE=1 test-NAME`). The `make acceptance` and `make pnr`
-figures were measured on earlier revisions, before the slot numbers and
-the early turn, the `make synth` figures on this revision before its last
-two scheduler changes, and the other figures on this revision.
+(`make SBK_ACCEPTANCE=1 test-NAME`). The `make acceptance` figures were
+measured on earlier revisions, before the slot numbers and the early turn.
+The `make synth` figures and the layouts of the spectrum feed, the
+full-code-space sums and the squaring lane were measured on this revision
+before its last scheduler and receiver-capture changes, the other layouts
+on earlier revisions whose RTL of those units is the same, and the other
+figures on this revision.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
@@ -135,20 +138,22 @@ two scheduler changes, and the other figures on this revision.
 | Use case 4, the same trials on the model over 100 seeds | `make acceptance` (`top_ax_cold_start_model`) | 100 of 100 found | 95 % found |
 | Use case 3, four backlogged contexts at 4:2:1:1, slots per context in every 64-slot window | `make test` (`top_ax_share`, `top_ax_share_hold`, `top_ax_sched_shares`) | within one slot of the share | within one slot |
 | Use case 3, the same with the weights 1:1:2:4 in context order | `make test` (`top_ax_share_rotated`) | within one slot of the share | within one slot |
-| Use case 3, priority job's first slot after its submission | `make test` (`top_ax_priority`, `top_ax_priority_offsets`, `top_ax_sched_priority`) | within one slot | within one slot |
+| Use case 3, priority job's first slot after its submission, while another context's slot runs or during an early turn | `make test` (`top_ax_priority`, `top_ax_priority_offsets`, `top_ax_sched_priority`, `top_ax_priority_early_turn`) | within one slot | within one slot |
+| Use case 3, the same when the priority job is submitted as its own context's last bin is taken | `make test` (`top_ax_priority_queued`) | no other slot between, first slot about 8,420 cycles after submission against 3,081-cycle bins | within one slot (missed, see Known Issues) |
 | Priority kill of a speculative bin 0 to 200 cycles after a discard, with a second discard during the rerun, records bit-exact | `make test` (`top_ax_kill_offsets*`: 0 to 24 every cycle, 32 to 200 every 8), `make acceptance` (`top_ax_kill_offsets_sweep_*`: every cycle) | pass | pass |
 | Idle FFT cycles per job boundary, offload, layout size, 12-bin pilot jobs, K = 1 | `make test` (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four`) | 1,190 with one context; 730 with four at 4:2:1:1 (1,150 before early turns) | none stated |
 | Control outputs known from the end of reset, design started from X in four states, a job to its record | `make test` (`top_ax_four_state`, `top_rx_four_state`) | pass | all known |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
 | Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 4 proved equivalent, 2 waived, C22 undecided and listed (`dv/mutants/open.tsv`) | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, peak-unit kill filter of one context (unbounded); AXI beat order (bounded, 28 cycles); job engine end, issue, commit order and stop bound (bounded, 24 cycles); kill filter of four contexts (bounded, 12 cycles) | `make formal` | 20 passed, 0 failed | all pass |
+| Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | within 0.5 dB |
 | Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.2 % branches, 37 of 37 cover points hit; 5 of 150 runs fail under Verilator and are listed in `dv/coverage/exclusions.txt` | 90 % lines, 90 % branches, every point hit |
-| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +87 ps and -36.2 ps (6 endpoints), offload +96 ps and -1.8 ps (2 endpoints); see `doc/implementation.rst` section 4 | 600 MHz |
+| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +112 ps and +80.7 ps, offload +104 ps and +48.3 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
 | Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
-| Park registers of the rings | `make synth` | 2,948 registers, 1,563 um2 (receiver), 1,565 um2 (offload) | none stated |
-| Layout at the layout size (N = 4,096, W = 256), 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), WC and BC corners | `make pnr` | every net routed, 0 router DRC violations, worst setup +154.9 ps (wipe, WC), worst hold +12.1 ps (receiver registers, BC); see `doc/implementation.rst` section 5 | 600 MHz, no violation |
-| The same 8 routed netlists against their RTL | `make pnr` (`pnr-eq`) | all equal | equal |
-| Whole-build netlists at the layout size from X: reset, outputs known, global registers read back | `make pnr-sim-ax`, `make pnr-sim-rx` | pass | pass |
+| Park registers of the rings | `make synth` | 2,948 registers, 1,560 um2 (receiver), 1,566 um2 (offload) | none stated |
+| Layout at the layout size (N = 4,096, W = 256), WC and BC corners: 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), the FFT at N = 16, the 7 parts of the spectrum multiplier, 6 of the 8 parts of the combiner and the two lane modules of its stage 2 (24 layouts) | `make pnr` | every net routed, 0 router DRC violations, worst setup +48.7 ps (spectrum part of the multiplier, WC), worst hold +12.1 ps (receiver registers, BC); see `doc/implementation.rst` section 5 | 600 MHz, no violation |
+| The same 24 routed netlists against their RTL | `make pnr` (`pnr-eq`) | all equal | equal |
+| Whole-build netlists at the layout size: reset from X with every control output known, global registers read back, and one pilot job (L5 pilot code, K = 2, one bin, W = 64) whose record equals the model | `make pnr-sim` (`pnr-sim-reset-BUILD`, `pnr-sim-job-BUILD`) | reset: pass on both; job: offload pass from X in four states (115 s), receiver pass in the compiled two-state mode (3,810 s, run with the target's commands on the netlist of an earlier revision); see `doc/verification.rst` section 9 | pass |
 
 ## Running the Checks
 
@@ -183,20 +188,19 @@ Simulation uses the project's own behavioural models of the macros in
 
 | Item | Reason |
 |------|--------|
-| Timing at 600 MHz | `make synth` meets the clock by the layout estimate in both builds (+87 ps receiver, +96 ps offload). The netlist, before buffering and sizing, misses by 36.2 ps on six endpoints of the receiver build (five in the spectrum multiplier `sbk_xmul_product`, one at -0.1 ps in a full-code-space lane) and by 1.8 ps on two endpoints of the offload build (a full-code-space lane). The run before the last merges met the clock in both netlists (+5.2 ps, +43.7 ps), and no RTL change has been made for the new misses. The figures were taken before the last two scheduler changes. Synthesis aims at 90 % of the period (`doc/implementation.rst`, sections 3 and 4.5) |
-| Hold before layout | On the full-size netlists with ideal clocks, 1,900 (receiver) and 2,150 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
-| Units not laid out | The FFT, the sequencer and the combiner are 155,938, 60,226 and 443,368 cells at the layout size, far above the 40,000 that a unit layout takes here, and no reduced size is defined for them. There is no top-level layout, so the wires between units are untimed |
-| Equivalence settings | Seven of the eight routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
-| No job run on a netlist | The top-level testbench's monitors need the buses between units, which the netlist does not keep, and a netlist runs at about 61 cycles a second |
+| Netlist timing margin | `make synth` meets 600 MHz in both builds (netlist +80.7 ps receiver, +48.3 ps offload) with synthesis aiming at 85 % of the period. At 90 % the offload netlist missed by 33.9 ps at an FFT twiddle product, and the netlist slack moves by up to 150 ps between runs after unrelated text changes (`doc/implementation.rst` section 4.5). The figures were taken before the last scheduler and receiver-capture changes, which touch a few gates of `u_sched` and `u_ingest` |
+| Hold before layout | On the full-size netlists with ideal clocks, 1,903 (receiver) and 2,155 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
+| Units not laid out | Stage 1 of the combiner (99,817 cells at the layout size) and stage 2 without its lanes (100,576 cells, with its 64 squaring and 64 float lane modules as black boxes) are above 40,000 cells and are not laid out, because the accumulation lanes, the lane selection, the trial adders and the tree are written inside the stage modules. The FFT is laid out at N = 16 (`SBK_LAYOUT_SMALL_FFT`), so its longer delay lines and other twiddle spans are not laid out, and the spectrum multiplier and the combiner are laid out part by part, with one instance of each stage-2 lane module standing for all 64. There is no top-level layout, so the wires between units and between parts are untimed. Two combiner parts have more pins than a die at 40 % takes and run at 30 % and 11 % |
+| Equivalence settings | Fourteen of the 24 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
+| Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 51 minutes of processor time, and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
 | Runs that fail under Verilator | `make coverage` runs every simulation test again under Verilator, whose random stream differs. Five runs fail there and pass in the simulator of record: `top_ax_sched_priority` (seed 51, the first priority job starts 9,236 cycles after its submission against a 3,142-cycle slot), `top_ax_priority` (two slots of other contexts before the urgent job's first slot), `top_ax_kill_offsets_far` (the sequencer checker reports a window write before the previous bin read that phase), and `top_rx_rewrite_while_queued_s101` and `top_ax_exhaustive` (injected signal missed, records equal to the model). None has been analysed, and the two priority cases may be a real scheduler corner. They are listed in `dv/coverage/exclusions.txt` |
 | CI time | The CI run takes 78 minutes against the half hour it aims at, mostly in `make coverage` (44 minutes), whose receiver runs take 4 to 8 minutes each |
-| Pilot and dual recovery checks can miss on noise | An alignment one chip away from the injected one can win at the test's C/N0. The analysed case (`top_ax_e5a_pilot`, seed 24, under an earlier random stream of the testbench) swapped alignments 53 and 77 with a probability of 1.3e-4 for that job (`dv/tb/README.rst`). With the current stream the test passes |
+| Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job and the receiver rewrite jobs the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
-| Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). No directed test places an abort or a priority job while an early turn is outstanding |
+| Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill from 36 cycles before to 4 after the discard. An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
 | Kill filter proof | The proof of one context is unbounded but its slot model stamps no number in the first cycle of a discard's fence, which the scheduler can do, and the four-context task is bounded at 12 cycles (`doc/verification.rst` section 7.3) |
-| Mutant C22 undecided | The equivalence proof of C22 (the reset value of the kill's `whole_job`) proves both partitions that read the changed register, but one partition without kill logic (the queue's `code_busy`) stays undecided. It is listed in `dv/mutants/open.tsv`, and `make mutants` runs its proof for 600 s and reports it as a known issue |
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
-| Proof depth | The job engine's end, issue, commit-order and stop-bound proofs are bounded at 24 cycles and the AXI reader's beat order at 28, because induction needs invariants not yet written. The register rings (job order, each entry written and freed once) and the receiver's snapshot-slot owners are asserted in simulation only |
+| Proof depth | The AXI reader's beat order is bounded at 28 cycles, because its induction with the sample-accounting invariants does not finish in the proof's time limit. The ring proofs assume records reach the registers in job order per context and compare word 0 of each entry only, and the slot proof cuts the link state, so the rule that a slot is never read while capturing is not proved (`doc/verification.rst` section 7.3) |
 | Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system. The unit layouts take the top-level port shares on unit ports |
 | Four-state coverage | The per-landing tests start from a random two-state state. Two top-level tests, one per build, start from X in four states and cover one reset and one dual job at the layout size |
