@@ -149,7 +149,7 @@ module sbk_ingest_rx
   assign command = capture.valid && !capture.done;
 
   always_comb begin
-    start_ok   = core_linked && !capture_active && (capture.slots != 2'b00);
+    start_ok   = core_open && !capture_active && (capture.slots != 2'b00);
     release_ok = capture.slots != 2'b00;
     for (int s = 0; s < SLOTS; s++) begin
       if (capture.slots[s]) begin
@@ -160,7 +160,8 @@ module sbk_ingest_rx
   end
 
   // A release that names a slot still being written ends the capture, and
-  // every slot of that capture that is not yet valid becomes free.
+  // every slot of that capture that is not yet valid becomes free, named or
+  // not. A joined capture cannot go on into a slot that was released.
   always_comb begin
     abort = !core_open && capture_active;
     if (command && capture.release_slots && release_ok && capture_active) begin
@@ -211,6 +212,7 @@ module sbk_ingest_rx
       // commands
       if (abort) begin
         capture_active <= 1'b0;
+        joined         <= 1'b0;
         for (int s = 0; s < SLOTS; s++) begin
           if (slot_state[s] == SLOT_CAPTURING) slot_state[s] <= SLOT_FREE;
         end
