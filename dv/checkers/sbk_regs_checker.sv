@@ -25,6 +25,8 @@ module sbk_regs_checker
     input logic                        capture_done,
     input logic                        capture_release,
     input logic [               1:0]   capture_slots,
+    input logic [     CTX_W-1:0]       capture_ctx,
+    input logic [CTX-1:0][      1:0]   slot_part,
     input logic [ CODE_SETS-1:0]       code_busy,
     input logic [               1:0]   slot_busy,
     input logic                        code_valid,
@@ -190,6 +192,14 @@ module sbk_regs_checker
     capture_valid && capture_release |-> (capture_slots & slot_busy) == '0
   )
   else $error("sbk_regs: slots %b released while a queued job names them", capture_slots);
+
+  assert_capture_partition :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    capture_valid && !capture_release |-> (capture_slots & ~slot_part[capture_ctx]) == '0
+  )
+  else $error("sbk_regs: capture of slots %b outside the partition of ctx %0d", capture_slots,
+              capture_ctx);
 
   // ===========================================================================
   // Ring entries
@@ -540,6 +550,8 @@ bind sbk_regs sbk_regs_checker #(
     .capture_done(capture.done),
     .capture_release(capture.release_slots),
     .capture_slots(capture.slots),
+    .capture_ctx(capture.ctx),
+    .slot_part(slot_part),
     .code_busy(submit.code_busy),
     .slot_busy(submit.slot_busy),
     .code_valid(code.valid),

@@ -430,6 +430,8 @@ module sbk_regs
   logic                   write_code;
   logic                   code_refused;
   logic                   release_refused;
+  logic                   partition_refused;
+  logic                   capture_refused;
   logic                   held_access;
   logic [RING_WAIT_W-1:0] ring_wait;
 
@@ -440,6 +442,11 @@ module sbk_regs
 
   assign code_refused    = submit.code_busy[code_sel_set];
   assign release_refused = apb.pwdata[8] && |(apb.pwdata[1:0] & submit.slot_busy);
+
+  // A release is not checked against the partition, so that a context can
+  // still free its slots after its partition has been narrowed.
+  assign partition_refused = !apb.pwdata[8] && |(apb.pwdata[1:0] & ~slot_part[apb.pwdata[5:4]]);
+  assign capture_refused   = release_refused || partition_refused;
 
   assign ring_read       = apb_state == APB_RING && ring_wait == '0;
 
@@ -474,7 +481,7 @@ module sbk_regs
             apb_state    <= APB_SUBMIT;
             submit.valid <= !abort_pending[block_ctx];
             submit_ctx   <= block_ctx;
-          end else if (write_capture && RECEIVER && !release_refused) begin
+          end else if (write_capture && RECEIVER && !capture_refused) begin
             apb_state             <= APB_CAPTURE;
             capture.valid         <= 1'b1;
             capture.release_slots <= apb.pwdata[8];
