@@ -94,6 +94,7 @@ module sbk_ingest_rx_formal
   logic            [1:0][CTX_W-1:0] owner_before;
   logic                        command_before;
   logic                        open_before;
+  logic            [1:0]       capturing_before;
 
   always_ff @(posedge clk) begin
     was_running    <= rst_n;
@@ -101,6 +102,7 @@ module sbk_ingest_rx_formal
     owner_before   <= capture.owner;
     command_before <= capture_valid && !capture.done;
     open_before    <= u_dut.core_open;
+    for (int s = 0; s < 2; s++) capturing_before[s] <= capture.state[s] == SLOT_CAPTURING;
   end
 
   logic accepted;
@@ -130,6 +132,9 @@ module sbk_ingest_rx_formal
         assert (capture.state[1] == SLOT_CAPTURING);
       if (capture.state[0] == SLOT_CAPTURING && capture.state[1] == SLOT_CAPTURING)
         assert (capture.owner[0] == capture.owner[1]);
+      if (capture.joined)
+        assert (capture.state[0] != SLOT_FREE && capture.state[1] != SLOT_FREE &&
+                capture.owner[0] == capture.owner[1]);
     end
     if (rst_n && was_running) begin
 `ifdef CHECK_OWNER
@@ -141,18 +146,31 @@ module sbk_ingest_rx_formal
         // for the context of that capture
         if (state_before[s] == SLOT_FREE && capture.state[s] != SLOT_FREE)
           assert (taken && held_slots[s] && capture.owner[s] == held_ctx);
-        // A held slot is freed only by its owner's release, or by the end
-        // of the link while it is still capturing
+        // A held slot is freed only by its owner's release that names it,
+        // by its owner's release of another slot of the capture while it is
+        // capturing, or by the end of the link while it is capturing
         if (state_before[s] != SLOT_FREE && capture.state[s] == SLOT_FREE)
-          assert ((released && held_ctx == owner_before[s]) ||
-                  (!open_before && state_before[s] == SLOT_CAPTURING));
+          assert ((released && held_ctx == owner_before[s] &&
+                   (held_slots[s] || (capturing_before[s] && |(held_slots & capturing_before)))) ||
+                  (!open_before && capturing_before[s]));
+        // A released slot is free
+        if (released && held_slots[s]) assert (capture.state[s] == SLOT_FREE);
       end
+      // A release of a capturing slot ends the capture
+      if (released && |(held_slots & capturing_before))
+        assert (!u_dut.capture_active && capture.state[0] != SLOT_CAPTURING &&
+                capture.state[1] != SLOT_CAPTURING);
+      // A capture starts only while the link is open
+      if (taken) assert (open_before);
 `endif
 `ifdef CHECK_COVER
       cover (capture.state == {SLOT_VALID, SLOT_VALID} && capture.joined);
       cover (released && state_before[0] == SLOT_CAPTURING);
       cover (capture.done && capture.refused && !held_release && u_dut.capture_active);
       cover (state_before[1] == SLOT_VALID && capture.state[1] == SLOT_FREE);
+      cover (released && held_slots == 2'b10 && capturing_before == 2'b11);
+      cover (released && state_before[0] == SLOT_VALID && capture.state[1] == SLOT_CAPTURING &&
+             capture.owner[0] != capture.owner[1]);
 `endif
     end
   end

@@ -70,7 +70,11 @@ module sbk_ingest_checker
   input logic                                   capture_refused,
   input logic                                   core_open,
   input sbk_slot_state_e [1:0]                  slot_state,
-  input logic [1:0][CTX_W-1:0]                  slot_owner
+  input logic [1:0][CTX_W-1:0]                  slot_owner,
+  input logic                                   slot_joined,
+  input logic                                   capture_active,
+  input logic                                   capture_slot,
+  input logic                                   capture_joined
 );
 
   localparam int TRACK   = 8;
@@ -299,15 +303,22 @@ module sbk_ingest_checker
       else $error("sbk_ingest: slot %0d changed owner while held", slot);
     end
 
-    // A free slot is taken only by an accepted capture that names it, and a
-    // held slot is freed only by its owner's release or, while capturing,
-    // by the end of the link. Answers come in the cycle after the command.
-    logic command_before;
-    logic accepted;
+    // A free slot is taken only by an accepted capture that names it. A held
+    // slot is freed by its owner's release that names it, by its owner's
+    // release of another slot of the capture while it is capturing, or by
+    // the end of the link while it is capturing. Answers come in the cycle
+    // after the command.
+    logic       command_before;
+    logic       accepted;
+    logic [1:0] capturing;
 
     always_ff @(posedge clk) command_before <= capture_valid && !capture_done;
 
     assign accepted = capture_done && !capture_refused && command_before;
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_capturing
+      assign capturing[slot] = slot_state[slot] == SLOT_CAPTURING;
+    end
 
     for (genvar slot = 0; slot < 2; slot++) begin : g_taken
       assert_slot_taken :
@@ -323,11 +334,56 @@ module sbk_ingest_checker
       assert property (
         @(posedge clk) disable iff (!rst_n)
         $past(slot_state[slot]) != SLOT_FREE && slot_state[slot] == SLOT_FREE |->
-            (accepted && $past(capture_release) && $past(capture_ctx) == $past(slot_owner[slot])) ||
-            (!$past(core_open) && $past(slot_state[slot]) == SLOT_CAPTURING)
+            (accepted && $past(capture_release) && $past(capture_ctx) == $past(slot_owner[slot]) &&
+             ($past(capture_slots[slot]) ||
+              ($past(capturing[slot]) && |($past(capture_slots) & $past(capturing))))) ||
+            (!$past(core_open) && $past(capturing[slot]))
       )
-      else $error("sbk_ingest: slot %0d freed by a context that does not own it", slot);
+      else $error("sbk_ingest: slot %0d freed by a release that does not name it", slot);
+
+      assert_release_named :
+      assert property (
+        @(posedge clk) disable iff (!rst_n)
+        accepted && $past(capture_release) && $past(capture_slots[slot]) |->
+            slot_state[slot] == SLOT_FREE
+      )
+      else $error("sbk_ingest: slot %0d still held after its release", slot);
+
+      // The capture in progress writes its current slot, and a joined
+      // capture holds slot 1 while slot 0 fills
+      assert_capture_slot :
+      assert property (
+        @(posedge clk) disable iff (!rst_n)
+        capturing[slot] |->
+            capture_active && (capture_slot == 1'(slot) ||
+                               (slot == 1 && capture_joined && !capture_slot))
+      )
+      else $error("sbk_ingest: slot %0d capturing outside the capture in progress", slot);
     end
+
+    assert_release_ends_capture :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      accepted && $past(capture_release) && |($past(capture_slots) & $past(capturing)) |->
+          !capture_active && capturing == '0
+    )
+    else $error("sbk_ingest: capture went on after a release of its slot");
+
+    assert_start_open :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      accepted && !$past(capture_release) |-> $past(core_open)
+    )
+    else $error("sbk_ingest: capture accepted while the link was closing");
+
+    assert_joined_held :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      slot_joined |-> slot_state[0] != SLOT_FREE && slot_state[1] != SLOT_FREE &&
+          slot_owner[0] == slot_owner[1]
+    )
+    else $error("sbk_ingest: joined bit set with slot states %0d and %0d", slot_state[0],
+                slot_state[1]);
 
     // Slots still capturing belong to the one capture in progress
     assert_one_capture :
@@ -407,7 +463,11 @@ bind sbk_ingest_rx sbk_ingest_checker #(
   .capture_refused  (capture.refused),
   .core_open        (core_open),
   .slot_state       (slot_state),
-  .slot_owner       (slot_owner)
+  .slot_owner       (slot_owner),
+  .slot_joined      (joined),
+  .capture_active   (capture_active),
+  .capture_slot     (capture_slot),
+  .capture_joined   (capture_joined)
 );
 
 `else
@@ -470,7 +530,11 @@ bind sbk_ingest_ax sbk_ingest_checker #(
   .capture_refused  (1'b0),
   .core_open        (1'b0),
   .slot_state       ({2{SLOT_FREE}}),
-  .slot_owner       ('0)
+  .slot_owner       ('0),
+  .slot_joined      (1'b0),
+  .capture_active   (1'b0),
+  .capture_slot     (1'b0),
+  .capture_joined   (1'b0)
 );
 
 `endif

@@ -63,6 +63,9 @@ module sbk_cover
     input logic                   fe_rst_n,
     input logic                   capture_valid,
     input logic                   capture_linked,
+    input logic                   capture_release,
+    input logic                   capture_done,
+    input logic                   capture_refused,
     input sbk_slot_state_e [1:0]  slot_state
 );
 
@@ -277,6 +280,8 @@ module sbk_cover
       !fe_rst_n && $past(fe_rst_n) && $past(capturing));
     cover_capture_after_link : cover property (@(posedge clk) disable iff (!rst_n)
       capture_linked && !$past(capture_linked) && capture_valid);
+    cover_capture_refused_mid_capture : cover property (@(posedge clk) disable iff (!rst_n)
+      capture_done && capture_refused && !capture_release && $past(capturing));
   end
 
 endmodule
@@ -332,6 +337,9 @@ bind sbk_top_rx sbk_cover #(
     .fe_rst_n        (fe_rst_n),
     .capture_valid   (capture_bus.valid),
     .capture_linked  (capture_bus.linked),
+    .capture_release (capture_bus.release_slots),
+    .capture_done    (capture_bus.done),
+    .capture_refused (capture_bus.refused),
     .slot_state      (capture_bus.state)
 );
 `else
@@ -381,6 +389,9 @@ bind sbk_top_ax sbk_cover #(
     .fe_rst_n        (core_rst_n),
     .capture_valid   (1'b0),
     .capture_linked  (1'b0),
+    .capture_release (1'b0),
+    .capture_done    (1'b0),
+    .capture_refused (1'b0),
     .slot_state      ({SLOT_FREE, SLOT_FREE})
 );
 `endif
