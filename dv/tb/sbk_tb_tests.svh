@@ -66,6 +66,7 @@ class sbk_test_runner;
       "reset_midjob":    test_reset_midjob();
       "joined_capture":  test_joined_capture();
       "capture_overlap": test_capture_overlap();
+      "capture_partition": test_capture_partition();
       "submit_refusals": test_submit_refusals();
       "axi_error":       test_axi_error();
       "bin_interval":    test_bin_interval();
@@ -731,6 +732,24 @@ class sbk_test_runner;
     load_l5();
 
     env.wait_linked(100000);
+
+    // a release of slot 1 while slot 0 fills ends the capture and frees both
+    env.capture_write(ctx, 2'b11, 1'b0, 1'b0, count_at_write);
+    slot_state_is(0, SLOT_CAPTURING, "in a joined capture");
+    env.release_slots(ctx, 2'b10, 1'b0);
+    slot_status_is(32'h200, "after a release of slot 1 while slot 0 fills");
+
+    // a front-end reset cuts a joined capture and clears the joined bit
+    env.capture_write(ctx, 2'b11, 1'b0, 1'b0, count_at_write);
+    repeat ($urandom_range(3000, 500)) @(posedge env.sys.fe_clk);
+    env.fe_reset($urandom_range(12, 8));
+    env.wait_slot_state(0, SLOT_FREE, 200000);
+    env.apb.read_ok(REG_SLOT_STATUS, value);
+    if ((value & 32'h133) != 32'h0)
+      `SBK_ERROR(("SLOT_STATUS 0x%08h after a front-end reset cut a joined capture", value));
+    checks++;
+    env.wait_linked(100000);
+
     env.capture_write(ctx, 2'b11, 1'b0, 1'b0, count_at_write);
     env.wait_slot_state(1, SLOT_VALID, 64'd8 * SLOT_SAMPLES * 32);
     env.apb.read_ok(REG_SLOT_STATUS, value);
@@ -756,30 +775,63 @@ class sbk_test_runner;
   endtask
 
   // ===========================================================================
-  // A capture and a release while another context's capture runs
+  // Captures and releases while another capture runs
   // ===========================================================================
 
   task automatic test_capture_overlap();
     sbk_job_cfg      cfg;
+    sbk_signal       signal;
+    sbk_job          job;
     longint unsigned count_at_write;
+    longint unsigned first;
+    bit [31:0]       value;
     int              owner_ctx;
     int              other_ctx;
 
     if (offload) $fatal(1, "capture_overlap runs in the receiver build");
     owner_ctx = $urandom_range(CTX - 1, 0);
     other_ctx = (owner_ctx + $urandom_range(CTX - 1, 1)) % CTX;
-    cfg = l5_dual_cfg(4, LOG2_W_MIN, 1, 0.0);
-    env.fe.source = l5_signal(cfg, 0, default_cn0());
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 1, 0.0);
+    signal = l5_signal(cfg, 0, default_cn0());
+    env.fe.source = signal;
+    load_l5();
     env.wait_linked(100000);
 
     // slot 1 is free, but only one capture runs at a time
     env.capture_write(owner_ctx, 2'b01, 1'b0, 1'b0, count_at_write);
     env.capture_write(other_ctx, 2'b10, 1'b1, 1'b0, count_at_write);
     slot_state_is(1, SLOT_FREE, "after a capture refused during another");
+    env.capture_write(owner_ctx, 2'b10, 1'b1, 1'b0, count_at_write);
+    slot_state_is(1, SLOT_FREE, "after a second capture by the same context");
     env.release_slots(other_ctx, 2'b01, 1'b1);
     slot_state_is(0, SLOT_CAPTURING, "after a release by another context");
 
+    // the refused capture is accepted once the first has ended
+    env.wait_slot_state(0, SLOT_VALID, 64'd4 * SLOT_SAMPLES * 32);
+    slot_owner_is(0, owner_ctx);
+    env.capture_write(other_ctx, 2'b10, 1'b0, 1'b0, count_at_write);
+
+    // the owner's release of its valid slot leaves the other capture running
+    env.release_slots(owner_ctx, 2'b01, 1'b0);
+    slot_state_is(0, SLOT_FREE, "after its owner released it");
+    slot_state_is(1, SLOT_CAPTURING, "after a release of the other slot");
+    env.wait_slot_state(1, SLOT_VALID, 64'd4 * SLOT_SAMPLES * 32);
+    slot_owner_is(1, other_ctx);
+    env.apb.read_ok(REG_SLOT1_FIRST, value);
+    first = value;
+    if (first < count_at_write || first > count_at_write + 16)
+      `SBK_ERROR(("slot 1 starts at front-end count %0d after a write at %0d", first, count_at_write));
+    checks++;
+
+    // a job on the slot captured after the refusal
+    cfg.start = 20'($urandom_range(12, 1));
+    job = receiver_job("capture_overlap", other_ctx, cfg, signal, 0, 1, first);
+    env.submit_job(job);
+    env.wait_records(1);
+    env.release_slots(other_ctx, 2'b10, 1'b0);
+
     // the owner's release ends its capture and frees its slot alone
+    env.capture_write(owner_ctx, 2'b01, 1'b0, 1'b0, count_at_write);
     env.release_slots(owner_ctx, 2'b01, 1'b0);
     slot_state_is(0, SLOT_FREE, "after its owner released it in mid-capture");
     env.capture_write(other_ctx, 2'b10, 1'b0, 1'b0, count_at_write);
@@ -787,6 +839,69 @@ class sbk_test_runner;
     slot_state_is(1, SLOT_CAPTURING, "after a release by another context");
     env.release_slots(other_ctx, 2'b10, 1'b0);
     slot_state_is(1, SLOT_FREE, "after its owner released it in mid-capture");
+  endtask
+
+  // ===========================================================================
+  // Captures against the context's slot partition
+  // ===========================================================================
+
+  task automatic test_capture_partition();
+    longint unsigned count_at_write;
+    longint unsigned first;
+    int              ctx;
+    int              other_ctx;
+
+    if (offload) $fatal(1, "capture_partition runs in the receiver build");
+    ctx       = $urandom_range(CTX - 1, 0);
+    other_ctx = (ctx + $urandom_range(CTX - 1, 1)) % CTX;
+    env.fe.source = l5_signal(l5_dual_cfg(4, LOG2_W_MIN, 1, 0.0), 0, default_cn0());
+    env.wait_linked(100000);
+
+    // a context without slots captures nothing and blocks no other context
+    env.apb.write_ok(ctx_reg(ctx, CTX_SLOT_PART), 32'h0);
+    env.capture_write(ctx, 2'b01, 1'b1, 1'b0, count_at_write);
+    env.capture_write(ctx, 2'b10, 1'b1, 1'b0, count_at_write);
+    env.capture_write(ctx, 2'b11, 1'b1, 1'b0, count_at_write);
+    slot_status_is(32'h200, "after captures outside the partition");
+    env.capture_write(other_ctx, 2'b01, 1'b0, 1'b0, count_at_write);
+    slot_state_is(0, SLOT_CAPTURING, "after a capture by a context with slots");
+    env.release_slots(other_ctx, 2'b01, 1'b0);
+
+    // a partition of slot 1 alone
+    env.apb.write_ok(ctx_reg(ctx, CTX_SLOT_PART), 32'h2);
+    env.capture_write(ctx, 2'b01, 1'b1, 1'b0, count_at_write);
+    env.capture_write(ctx, 2'b11, 1'b1, 1'b0, count_at_write);
+    slot_status_is(32'h200, "after captures partly outside the partition");
+    env.capture_slot(ctx, 1, 1'b0, first);
+
+    // a narrowed partition still lets the owner release its slot
+    env.apb.write_ok(ctx_reg(ctx, CTX_SLOT_PART), 32'h1);
+    env.release_slots(ctx, 2'b10, 1'b0);
+    slot_state_is(1, SLOT_FREE, "after a release outside the partition");
+
+    // commands that name no slot
+    env.apb.write_ok(ctx_reg(ctx, CTX_SLOT_PART), 32'h3);
+    env.capture_write(ctx, 2'b00, 1'b1, 1'b0, count_at_write);
+    env.release_slots(ctx, 2'b00, 1'b1);
+    slot_status_is(32'h200, "after commands that name no slot");
+  endtask
+
+  task automatic slot_owner_is(int slot, int expected);
+    int state;
+    int owner;
+    env.slot_state(slot, state, owner);
+    if (owner != expected) `SBK_ERROR(("slot %0d owned by ctx %0d, expected %0d", slot, owner, expected));
+    checks++;
+  endtask
+
+  // States, joined and linked bits of SLOT_STATUS, owners left out
+  task automatic slot_status_is(bit [31:0] expected, string when);
+    bit [31:0] value;
+    env.apb.read_ok(REG_SLOT_STATUS, value);
+    if ((value & 32'h333) != expected)
+      `SBK_ERROR(("SLOT_STATUS 0x%08h %s, expected 0x%08h in bits 9:8, 5:4 and 1:0", value, when,
+                  expected));
+    checks++;
   endtask
 
   task automatic slot_state_is(int slot, int expected, string when);
