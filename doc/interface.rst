@@ -135,8 +135,8 @@ returns the register's value in the cycle before PREADY.
 
 A CODE_DATA or CAPTURE write that is refused without asking the unit
 behind it (a code set named by a queued job, a release of a slot named by
-a queued job, any capture in the offload build) completes after 1 wait
-state with PSLVERR, and a CODE_DATA write past word 324 completes after 1
+a queued job, a capture into a slot outside the context's partition, any
+capture in the offload build) completes after 1 wait state with PSLVERR, and a CODE_DATA write past word 324 completes after 1
 wait state and is ignored.
 
 A SUBMIT write to a context with an ABORT still pending is offered to the
@@ -209,13 +209,31 @@ they read as 0 and writes to CAPTURE complete with PSLVERR.
    0x030   DROPPED       RO    Front-end samples dropped
    ======= ============= ===== ==============================================
 
-Slot states are 0 free, 1 capturing and 2 valid. A capture write starts a
-capture into the named slots for the named context. It completes with
-PSLVERR when a named slot is not free, when another capture is still in
-progress or when the front end is not linked. A
-release write frees the named slots when the named context owns them and no
-allocated queue entry names them, and completes with PSLVERR otherwise. The front-end count is the number of
-samples seen on ``fe_valid`` since the front-end reset ended.
+Slot states are 0 free, 1 capturing and 2 valid. The owner field of a
+free slot holds its last owner. A capture write starts a capture into the
+named slots for the named context. It completes with PSLVERR and changes
+nothing when it names no slot, when a named slot is outside the context's
+SLOT_PART, when a named slot is not free, when another capture is still in
+progress (of any context, the same one included) or when the front end is
+not linked. Only one capture runs at a time, so a capture can be refused
+for as long as another lasts, which is up to about 22 ms for a joined
+capture at full size. PSLVERR carries no cause, and software reads
+SLOT_STATUS to find it.
+
+A release write frees the named slots. It completes with PSLVERR and
+changes nothing when it names no slot, when a named slot is free or owned
+by another context, or when an allocated queue entry names a named slot.
+The partition is not checked on a release, so a context can free its slots
+after its partition has been narrowed. A release that names a slot still
+capturing also ends that capture, and every slot of the capture that is
+not yet valid becomes free, whether named or not. A release of either slot
+of a joined capture while slot 0 fills therefore frees both. A slot of the
+capture that is already valid stays valid unless it is named, and a joined
+capture whose valid slot 0 is released goes on into slot 1 as an 11 ms
+capture. An accepted release clears the joined bit.
+
+The front-end count is the number of samples seen on ``fe_valid`` since
+the front-end reset ended.
 
 A capture fills each named slot with ``SLOT_SAMPLES`` consecutive samples
 (225,280 at full size), and a joined capture fills slot 0 and then slot 1
@@ -279,7 +297,8 @@ Each context ``c`` has a block at ``0x100 + 0x100 c``.
    ============ =============== ===== ========================================
 
 Setup, timeout and partition registers may be written at any time. A
-partition is checked at submission only, and a new weight or priority
+partition is checked at submission, SLOT_PART also at a capture write
+(section 2.3), and a new weight or priority
 applies from the next slot decision. The counters wrap modulo 2^32, and
 they are cleared by the core reset and by CONTROL. The record counters
 add a record's fields when its ring write ends, whether or not it failed.
@@ -585,10 +604,14 @@ reset together with the core. In the receiver build the front end drops
 its samples while the core is in reset and counts them in DROPPED.
 
 The front-end reset clears the front-end sample count and aborts a capture
-in progress, which leaves its slots free. Each reset is carried into the
+in progress, which leaves its slots that are not yet valid free and clears
+the joined bit. Each reset is carried into the
 other domain by a request and acknowledge handshake, and the sample FIFO
 stays empty until both sides acknowledge. While the handshake is
 incomplete, the linked bit of SLOT_STATUS reads 0 and a capture is refused.
+A capture is already refused in the core cycle in which the front-end
+reset request arrives, one cycle before the linked bit falls, to avoid
+accepting a capture that the handshake then aborts.
 A capture request made after the linked bit reads 1 stores no sample from
 before it. The front-end reset changes no register of the core domain
 other than SLOT_STATUS, SLOT0_FIRST, SLOT1_FIRST and DROPPED.
@@ -660,6 +683,13 @@ order can occur and software must accept both.
                                 release of a slot that an allocated entry
                                 names, complete with PSLVERR, so a queued or
                                 running job never sees its slot change
+   CAPTURE and a capture in     The new capture completes with PSLVERR and
+   progress                     changes nothing, whichever context wrote it,
+                                and the capture in progress goes on
+   Release and a capture in     A release of a valid slot leaves a capture
+   progress                     into the other slot running. A release by
+                                the capture's owner that names one of its
+                                capturing slots ends it (section 2.3)
    CODE_DATA and a job          A write to a code set that an allocated entry
                                 names completes with PSLVERR
    Setup write and slot         The order of a SETUP, TIMEOUT or partition

@@ -147,6 +147,14 @@ slot word. A slot belongs to the context that captured it until that
 context releases it. The snapshot store is single-port, and a slot is never
 read while it is capturing.
 
+One capture runs at a time. A capture command that arrives while another is
+in progress is refused, whatever its context, and a capture is accepted only
+while the link is open, which the ingest sees one cycle before the linked
+bit falls. A release that names a capturing slot ends the capture, and
+every slot of it that is not yet valid becomes free. The registers refuse a
+capture into a slot outside the context's partition without passing it to
+the ingest.
+
 4. Sequencer
 ============
 
