@@ -27,6 +27,7 @@ The severity of a finding is graded as follows.
    ======== ==================================================================
    High     Wrong records, a hang or a missed acceptance target
    Medium   Wrong results in a narrower case, or a budget that cannot be met
+   Low      A rule that the specification leaves unstated, with no wrong result
    ======== ==================================================================
 
 2. Findings on the Plan
@@ -484,3 +485,114 @@ it. The finding is listed below.
        while a priority job waits to begin or for its first slot.
      - ``top_ax_priority_queued``, ``top_ax_priority``,
        ``top_ax_priority_early_turn``
+
+8. Findings on the Capture Rule
+===============================
+
+A proof of the receiver's snapshot slots showed that a release could free
+another context's slot, and the capture rule was changed to refuse a
+capture while another is in progress. A reviewer who took no part in that
+change then reviewed it against the requirements and the architecture. The
+original finding and the review's findings are listed below.
+
+.. list-table:: Findings on the capture rule
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R7-1
+     - Context A captures slot 0, and context B's capture of slot 1 is
+       accepted while A's capture runs. A's release of slot 0 then ends
+       the capture and frees B's slot 1 as well.
+     - Medium
+     - A capture write completes with PSLVERR while another capture is in
+       progress, so every capturing slot belongs to the one capture in
+       progress.
+     - ``top_rx_capture_overlap``, ``formal_ingest_rx_owner``
+   * - R7-2
+     - A release of slot 1 of a joined capture while slot 0 fills frees
+       both slots and ends the capture, while the specification said that
+       a release frees the named slots. The slot assertion and the proof
+       checked the owner of a freed slot, not that it was named.
+     - Medium
+     - The rule was kept and stated. A release that names a capturing slot
+       ends the capture and frees every slot of it that is not yet valid,
+       because a joined capture cannot go on with its second slot taken
+       away. The assertion and the proof now require a freed slot to be
+       named, or to be a capturing slot of the capture that the release
+       ends, and check that such a release ends the capture.
+     - ``top_rx_joined_capture``, ``formal_ingest_rx_owner``
+   * - R7-3
+     - No test had a context start a second capture while its own ran, and
+       the assertion that compared the owners of capturing slots was
+       silent when both had the same owner.
+     - Medium
+     - The ingest checker asserts that a capturing slot is the current
+       slot of the capture in progress or its pending joined slot.
+     - ``top_rx_capture_overlap``
+   * - R7-4
+     - No test had an owner release a valid slot while another context
+       captured the other slot.
+     - Medium
+     - Test added. The capture goes on and its slot becomes valid.
+     - ``top_rx_capture_overlap``
+   * - R7-5
+     - No test let a capture finish after a refusal and then used the slot
+       of the refused context.
+     - Medium
+     - The test lets the first capture end, retries the refused capture to
+       valid, checks SLOT1_FIRST and the owner, and runs a job on the slot
+       whose record is compared with the model.
+     - ``top_rx_capture_overlap``
+   * - R7-6
+     - The partition was checked at submission only, so a context without
+       slots could capture and, under the new rule, block every other
+       context's captures.
+     - Medium
+     - A capture write that names a slot outside the context's SLOT_PART
+       completes with PSLVERR after 1 wait state. A release is not checked
+       against the partition. The register checker asserts that no such
+       capture reaches the ingest.
+     - ``top_rx_capture_partition``
+   * - R7-7
+     - In the core cycle in which a front-end reset request arrived, the
+       linked bit still read 1 and a capture was accepted, to be aborted
+       in the next cycle.
+     - Medium
+     - A capture is accepted only while the link is open, one cycle before
+       the linked bit falls. The proof and the ingest checker assert that
+       no capture is accepted while the link is closing.
+     - ``formal_ingest_rx_owner``
+   * - R7-8
+     - The joined bit stayed 1 after a front-end reset cut a joined
+       capture, until the next capture.
+     - Low
+     - The joined bit is cleared whenever a capture is cut. The ingest
+       checker asserts that the joined bit is set only while both slots
+       are held by one context.
+     - ``top_rx_joined_capture``
+   * - R7-9
+     - A CAPTURE write or a release that named no slot completed with
+       PSLVERR, which the specification did not state.
+     - Low
+     - Stated in the capture registers.
+     - ``top_rx_capture_partition``
+   * - R7-10
+     - The refusal of a capture during another was missing from the table
+       of concurrent requests and from the unit contract, and nothing said
+       how software finds the cause or how long a refusal lasts.
+     - Low
+     - Stated. PSLVERR carries no cause, software reads SLOT_STATUS, and a
+       refusal lasts up to about 22 ms at full size.
+     - None, the rule is covered by R7-1
+   * - R7-11
+     - R7-1 had no row here, and no simulation cover point showed a capture
+       refused during another.
+     - Low
+     - This section, and the cover point
+       ``cover_capture_refused_mid_capture``.
+     - Coverage run of ``top_rx_capture_overlap``
