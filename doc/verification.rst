@@ -279,8 +279,12 @@ software reads it from its result ring.
      - top_ax_sched_partition
    * - Receiver slots raced by a joined capture and by jobs naming foreign or invalid slots
      - top_rx_slot_race
-   * - A capture refused while another context's capture runs, and a release in mid-capture by another context and by the owner
+   * - A capture refused while another capture runs, of another context or of its own, retried to valid with a job on it, a release of a valid slot during another context's capture, and a release in mid-capture by another context and by the owner
      - top_rx_capture_overlap
+   * - Captures and releases against the slot partition, and commands that name no slot
+     - top_rx_capture_partition
+   * - Release of one slot of a joined capture while slot 0 fills, and a front-end reset that cuts a joined capture
+     - top_rx_joined_capture
    * - Read error on the first burst of any bin with every context busy
      - top_ax_axi_error_busy, top_ax_axi_error_busy_s52
    * - Job end of one context waiting behind another context's ring write, with the next job queued
@@ -673,7 +677,7 @@ were run. Their checks are given in the following table.
    C21   rtl/sched/sbk_sched_check.sv:203   Rate span loaded on every       ``top_ax_sched_mix``
                                             step but its own
    C22   rtl/sched/sbk_sched.sv:757         Kill ``whole_job`` reset to 1   ``formal/mutants/C22.eqy``
-   C23   rtl/regs/sbk_regs.sv:679           Abort left pending once taken   ``top_ax_isolation_abort``
+   C23   rtl/regs/sbk_regs.sv:686           Abort left pending once taken   ``top_ax_isolation_abort``
    O18   rtl/sched/sbk_sched_job.sv:421     Job timer never started         ``top_ax_sched_timeout``
    O19   rtl/regs/sbk_regs_counters.sv:69   Record sums restarted at        ``top_rx_regs_rings``
                                             every ring write
@@ -1115,6 +1119,8 @@ and their counts are read from the merged data with ``verilator_coverage
    cover_core_reset_mid_capture       Core reset asserted during a capture (receiver build)
    cover_fe_reset_mid_capture         Front-end reset asserted during a capture (receiver build)
    cover_capture_after_link           Capture command in the first linked cycle (receiver build)
+   cover_capture_refused_mid_capture  Capture command refused while a slot is capturing (receiver
+                                      build)
    ================================== ==============================================================
 
 Verilator checks neither ``or``, ``within`` nor ``[->N]`` in properties, so
