@@ -772,6 +772,16 @@ class sbk_test_runner;
     cfg.w0 = 14'((job.truth.phase - $urandom_range(width - 3, 2) + NP) % NP);
     env.submit_job(job);
     env.wait_records(1);
+    env.release_slots(ctx, 2'b11, 1'b0);
+
+    // a release of the valid slot 0 leaves slot 1 capturing on its own
+    env.capture_write(ctx, 2'b11, 1'b0, 1'b0, count_at_write);
+    env.wait_slot_state(0, SLOT_VALID, 64'd4 * SLOT_SAMPLES * 32);
+    env.release_slots(ctx, 2'b01, 1'b0);
+    slot_status_is(32'h210, "after a release of slot 0 while slot 1 fills");
+    env.wait_slot_state(1, SLOT_VALID, 64'd4 * SLOT_SAMPLES * 32);
+    slot_status_is(32'h220, "after slot 1 of a released joined capture filled");
+    slot_owner_is(1, ctx);
   endtask
 
   // ===========================================================================
