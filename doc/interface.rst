@@ -136,8 +136,9 @@ returns the register's value in the cycle before PREADY.
 A CODE_DATA or CAPTURE write that is refused without asking the unit
 behind it (a code set named by a queued job, a release of a slot named by
 a queued job, a capture into a slot outside the context's partition, any
-capture in the offload build) completes after 1 wait state with PSLVERR, and a CODE_DATA write past word 324 completes after 1
-wait state and is ignored.
+capture in the offload build) completes after 1 wait state with PSLVERR,
+and a CODE_DATA write past word 324 completes after 1 wait state and is
+ignored.
 
 A SUBMIT write to a context with an ABORT still pending is offered to the
 scheduler only after the scheduler has taken the abort, so an abort never
@@ -297,9 +298,9 @@ Each context ``c`` has a block at ``0x100 + 0x100 c``.
    ============ =============== ===== ========================================
 
 Setup, timeout and partition registers may be written at any time. A
-partition is checked at submission, SLOT_PART also at a capture write
-(section 2.3), and a new weight or priority
-applies from the next slot decision. The counters wrap modulo 2^32, and
+partition is checked at submission, and SLOT_PART also at a capture write
+(section 2.3). A new weight or priority applies from the next slot
+decision. The counters wrap modulo 2^32, and
 they are cleared by the core reset and by CONTROL. The record counters
 add a record's fields when its ring write ends, whether or not it failed.
 
@@ -605,9 +606,9 @@ its samples while the core is in reset and counts them in DROPPED.
 
 The front-end reset clears the front-end sample count and aborts a capture
 in progress, which leaves its slots that are not yet valid free and clears
-the joined bit. Each reset is carried into the
-other domain by a request and acknowledge handshake, and the sample FIFO
-stays empty until both sides acknowledge. While the handshake is
+the joined bit. Each reset is carried into the other domain by a request
+and acknowledge handshake, and the sample FIFO stays empty until both
+sides acknowledge. While the handshake is
 incomplete, the linked bit of SLOT_STATUS reads 0 and a capture is refused.
 A capture is already refused in the core cycle in which the front-end
 reset request arrives, one cycle before the linked bit falls, to avoid
