@@ -874,15 +874,22 @@ together.
    formal_sched_queue_flush    A flushed record names a job of its own      bitwuzla,    Unbounded           507 s
                                context accepted before that context's last  k-induction
                                abort                                        depth 4
-   formal_ingest_rx_owner      A held snapshot slot keeps its owner, a      bitwuzla,    Unbounded           8 s
+   formal_ingest_rx_owner      A held snapshot slot keeps its owner, a      bitwuzla,    Unbounded           2 s
                                free slot is taken only by an accepted       k-induction
-                               capture that names it, and a held slot is    depth 4
-                               freed only by its owner's release or by the
-                               end of the link while it is capturing
-   formal_ingest_rx_reach      Cover: a joined capture fills both slots, a  bitwuzla     All 4 reached       24 s
+                               capture that names it, a held slot is freed  depth 4
+                               only by its owner's release that names it,
+                               by its owner's release of another capturing
+                               slot of the same capture, or by the end of
+                               the link while it is capturing, such a
+                               release ends the capture, the joined bit
+                               implies two held slots of one owner, and a
+                               capture starts only while the link is open
+   formal_ingest_rx_reach      Cover: a joined capture fills both slots, a  bitwuzla     All 6 reached       5 s
                                release ends a capture, a capture is                      within 24 cycles
                                refused during another, a valid slot is
-                               released
+                               released, a release of slot 1 ends a joined
+                               capture while slot 0 fills, a valid slot is
+                               released while another context captures
    formal_regs_ring_rx_order   On-chip rings: each context's records reach  bitwuzla,    Unbounded           69 s
                                its ring in job order, and every record      k-induction
                                taken off the port is written or parked,     depth 4
@@ -972,9 +979,17 @@ checkers and the properties that they carry are listed below.
                                   one owner per held snapshot slot
                                   (``assert_slot_owner``), slots taken only by an
                                   accepted capture and freed only by their
-                                  owner (``assert_slot_taken``,
-                                  ``assert_slot_freed``), one capture in progress
-                                  (``assert_one_capture``)
+                                  owner's release that names them or ends their
+                                  capture (``assert_slot_taken``,
+                                  ``assert_slot_freed``,
+                                  ``assert_release_named``,
+                                  ``assert_release_ends_capture``), capturing
+                                  slots only those of the capture in progress
+                                  (``assert_capture_slot``,
+                                  ``assert_one_capture``), captures accepted only
+                                  while the link is open (``assert_start_open``),
+                                  the joined bit only over two held slots
+                                  (``assert_joined_held``)
    ``sbk_sched_job_checker``      Commit order, one noise commit, record counts
                                   and the stop bound of 8 engine cycles
    ``sbk_sched_checker``          Queue depth and count, record order, named code
@@ -982,7 +997,9 @@ checkers and the properties that they carry are listed below.
                                   (``assert_named_busy``), flushes of a
                                   context's own jobs only (``assert_flush_own``)
    ``sbk_regs_checker``           No code write or slot release on a set or slot
-                                  that a queued job names, each record entering
+                                  that a queued job names, no capture into a slot
+                                  outside its context's partition
+                                  (``assert_capture_partition``), each record entering
                                   its ring once and in job order
                                   (``assert_ring_order``), every record taken off
                                   the port written or parked (``assert_record_kept``),
