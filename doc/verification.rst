@@ -386,8 +386,12 @@ software reads it from its result ring.
      - top_ax_sched_partition
    * - Receiver slots raced by a joined capture and by jobs naming foreign or invalid slots
      - top_rx_slot_race
-   * - A capture refused while another context's capture runs, and a release in mid-capture by another context and by the owner
+   * - A capture refused while another capture runs, of another context or of its own, retried to valid with a job on it, a release of a valid slot during another context's capture, and a release in mid-capture by another context and by the owner
      - top_rx_capture_overlap
+   * - Captures and releases against the slot partition, and commands that name no slot
+     - top_rx_capture_partition
+   * - Release of one slot of a joined capture while slot 0 fills, and a front-end reset that cuts a joined capture
+     - top_rx_joined_capture
    * - Read error on the first burst of any bin with every context busy
      - top_ax_axi_error_busy, top_ax_axi_error_busy_s52
    * - Job end of one context waiting behind another context's ring write, with the next job queued
@@ -780,7 +784,7 @@ were run. Their checks are given in the following table.
    C21   rtl/sched/sbk_sched_check.sv:203   Rate span loaded on every       ``top_ax_sched_mix``
                                             step but its own
    C22   rtl/sched/sbk_sched.sv:757         Kill ``whole_job`` reset to 1   ``formal/mutants/C22.eqy``
-   C23   rtl/regs/sbk_regs.sv:679           Abort left pending once taken   ``top_ax_isolation_abort``
+   C23   rtl/regs/sbk_regs.sv:686           Abort left pending once taken   ``top_ax_isolation_abort``
    O18   rtl/sched/sbk_sched_job.sv:421     Job timer never started         ``top_ax_sched_timeout``
    O19   rtl/regs/sbk_regs_counters.sv:69   Record sums restarted at        ``top_rx_regs_rings``
                                             every ring write
@@ -977,15 +981,22 @@ together.
    formal_sched_queue_flush    A flushed record names a job of its own      bitwuzla,    Unbounded           507 s
                                context accepted before that context's last  k-induction
                                abort                                        depth 4
-   formal_ingest_rx_owner      A held snapshot slot keeps its owner, a      bitwuzla,    Unbounded           8 s
+   formal_ingest_rx_owner      A held snapshot slot keeps its owner, a      bitwuzla,    Unbounded           2 s
                                free slot is taken only by an accepted       k-induction
-                               capture that names it, and a held slot is    depth 4
-                               freed only by its owner's release or by the
-                               end of the link while it is capturing
-   formal_ingest_rx_reach      Cover: a joined capture fills both slots, a  bitwuzla     All 4 reached       24 s
+                               capture that names it, a held slot is freed  depth 4
+                               only by its owner's release that names it,
+                               by its owner's release of another capturing
+                               slot of the same capture, or by the end of
+                               the link while it is capturing, such a
+                               release ends the capture, the joined bit
+                               implies two held slots of one owner, and a
+                               capture starts only while the link is open
+   formal_ingest_rx_reach      Cover: a joined capture fills both slots, a  bitwuzla     All 6 reached       5 s
                                release ends a capture, a capture is                      within 24 cycles
                                refused during another, a valid slot is
-                               released
+                               released, a release of slot 1 ends a joined
+                               capture while slot 0 fills, a valid slot is
+                               released while another context captures
    formal_regs_ring_rx_order   On-chip rings: each context's records reach  bitwuzla,    Unbounded           69 s
                                its ring in job order, and every record      k-induction
                                taken off the port is written or parked,     depth 4
@@ -1075,9 +1086,17 @@ checkers and the properties that they carry are listed below.
                                   one owner per held snapshot slot
                                   (``assert_slot_owner``), slots taken only by an
                                   accepted capture and freed only by their
-                                  owner (``assert_slot_taken``,
-                                  ``assert_slot_freed``), one capture in progress
-                                  (``assert_one_capture``)
+                                  owner's release that names them or ends their
+                                  capture (``assert_slot_taken``,
+                                  ``assert_slot_freed``,
+                                  ``assert_release_named``,
+                                  ``assert_release_ends_capture``), capturing
+                                  slots only those of the capture in progress
+                                  (``assert_capture_slot``,
+                                  ``assert_one_capture``), captures accepted only
+                                  while the link is open (``assert_start_open``),
+                                  the joined bit only over two held slots
+                                  (``assert_joined_held``)
    ``sbk_sched_job_checker``      Commit order, one noise commit, record counts
                                   and the stop bound of 8 engine cycles
    ``sbk_sched_checker``          Queue depth and count, record order, named code
@@ -1085,7 +1104,9 @@ checkers and the properties that they carry are listed below.
                                   (``assert_named_busy``), flushes of a
                                   context's own jobs only (``assert_flush_own``)
    ``sbk_regs_checker``           No code write or slot release on a set or slot
-                                  that a queued job names, each record entering
+                                  that a queued job names, no capture into a slot
+                                  outside its context's partition
+                                  (``assert_capture_partition``), each record entering
                                   its ring once and in job order
                                   (``assert_ring_order``), every record taken off
                                   the port written or parked (``assert_record_kept``),
@@ -1225,6 +1246,8 @@ and their counts are read from the merged data with ``verilator_coverage
    cover_core_reset_mid_capture       Core reset asserted during a capture (receiver build)
    cover_fe_reset_mid_capture         Front-end reset asserted during a capture (receiver build)
    cover_capture_after_link           Capture command in the first linked cycle (receiver build)
+   cover_capture_refused_mid_capture  Capture command refused while a slot is capturing (receiver
+                                      build)
    ================================== ==============================================================
 
 Verilator checks neither ``or``, ``within`` nor ``[->N]`` in properties, so
