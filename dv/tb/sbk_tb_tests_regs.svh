@@ -150,6 +150,10 @@
       cfg = base_cfg.copy();
       cfg.start = 20'($urandom_range(12, 1));
       job = receiver_job($sformatf("regs_rings_%0d", n), ctx, cfg, signal, 0, 0, first);
+
+      // A captured code period starts between output samples, which costs a
+      // layout block up to 6 dB, so the noisy records cannot decide recovery.
+      env.noise_free_truth(job, signal, env.fe.history_index[first]);
       env.apb.write_ok(REG_IRQ_ENABLE, n == 1 ? 32'h0 : 32'hF);
       env.submit_job(job);
       regs_take_record(ctx, n + 1, job);

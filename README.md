@@ -195,7 +195,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 51 minutes of processor time, and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
 | Runs that fail under Verilator | `make coverage` runs every simulation test again under Verilator, whose random stream differs. Five runs fail there and pass in the simulator of record: `top_ax_sched_priority` (seed 51, the first priority job starts 9,236 cycles after its submission against a 3,142-cycle slot), `top_ax_priority` (two slots of other contexts before the urgent job's first slot), `top_ax_kill_offsets_far` (the sequencer checker reports a window write before the previous bin read that phase), and `top_rx_rewrite_while_queued_s101` and `top_ax_exhaustive` (injected signal missed, records equal to the model). None has been analysed, and the two priority cases may be a real scheduler corner. They are listed in `dv/coverage/exclusions.txt` |
 | CI time | The CI run takes 78 minutes against the half hour it aims at, mostly in `make coverage` (44 minutes), whose receiver runs take 4 to 8 minutes each |
-| Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job and the receiver rewrite jobs the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
+| Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job, the receiver rewrite jobs and the jobs of `top_rx_regs_rings` the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill from 36 cycles before to 4 after the discard. An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
