@@ -834,7 +834,9 @@
   // Ring write error: latched, entry freed, context held
   // ===========================================================================
 
-  task automatic test_ring_error();
+  // The priority run sets the failing context to high priority, which must
+  // not hold the slot boundary while the context is held.
+  task automatic test_ring_error(bit high_priority = 1'b0);
     sbk_job          first;
     sbk_job          second;
     int              ctx;
@@ -853,6 +855,7 @@
     load_l5();
     ctx   = $urandom_range(CTX - 1, 0);
     other = (ctx + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    if (high_priority) set_setup(ctx, 1, 1'b1);
     env.axi.arm_write_error(env.rings.base[ctx], env.rings.base[ctx] + 40'(RING_RECORD_BYTES * env.rings.entries(ctx) - 1));
     env.rings.reading[ctx] = 1'b0;
 
@@ -888,7 +891,13 @@
 
     // the other context goes on while this one is held
     other_done = matched_records(other);
-    while (matched_records(other) < 3) @(posedge env.sys.core_clk);
+    began      = sbk_hub::core_cycle;
+    while (matched_records(other) < 3) begin
+      @(posedge env.sys.core_clk);
+      if (sbk_hub::core_cycle - began > 64'd2_000_000)
+        $fatal(1, "ring_error: ctx %0d wrote %0d of its 3 records while ctx %0d was held", other,
+               matched_records(other), ctx);
+    end
     repeat (20000) @(posedge env.sys.core_clk);
     if (matched_records(other) == other_done)
       `SBK_ERROR(("ring_error: the other context wrote no record while this one was held"));

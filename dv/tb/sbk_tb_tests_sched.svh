@@ -1024,8 +1024,10 @@
   // The urgent context's next job is submitted as the sequencer takes the
   // last bin of its running job. When that bin leaves the sequencer the new
   // job still waits for the last bin to commit and for its own begin, and
-  // no slot of the backlogged contexts may be taken meanwhile.
-  task automatic test_priority_queued();
+  // no slot of the backlogged contexts may be taken meanwhile. The timed
+  // run also holds the first slot of the new job to one slot after its
+  // submission, one slot being the gap between the running job's two bins.
+  task automatic test_priority_queued(bit timed = 1'b0);
     localparam int ROUNDS = 4;
     int              urgent;
     sbk_job          running;
@@ -1033,6 +1035,7 @@
     longint unsigned setup;
     longint unsigned started;
     longint unsigned last_cycle;
+    longint unsigned slot_time;
     int              last;
     int              slot_count;
     int              kept;
@@ -1082,9 +1085,196 @@
                     r, slot_count, running.number, queued.number, kept));
         show_slots(last_cycle, started);
       end
+
+      // start within one slot
+      if (timed) begin
+        slot_time = last_cycle - first_slot_cycle_of_bin(urgent, running.number, 0);
+        $display("[%0t] priority_queued_start: round %0d, job %0d started %0d cycles after submission, slot %0d cycles",
+                 $time, r, queued.number, started - setup, slot_time);
+        if (started - setup > slot_time)
+          `SBK_ERROR(("priority_queued_start: round %0d, job %0d started %0d cycles after its submission, one slot is %0d",
+                      r, queued.number, started - setup, slot_time));
+      end
       checks++;
     end
     stop_reader();
+  endtask
+
+  // Cycle of the first slot of one bin of a job
+  function longint unsigned first_slot_cycle_of_bin(int ctx, int job, int bin);
+    foreach (sbk_hub::slots[i])
+      if (sbk_hub::slots[i].tag.ctx == 2'(ctx) && sbk_hub::slots[i].tag.job == 8'(job)
+          && !sbk_hub::slots[i].tag.noise && sbk_hub::slots[i].tag.bin == 8'(bin))
+        return sbk_hub::slots[i].cycle;
+    $fatal(1, "%s: ctx %0d job %0d never took bin %0d", name, ctx, job, bin);
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Second priority context during the first one's speculative bin
+  // ===========================================================================
+
+  // Two priority contexts beside two backlogged ones. The second priority
+  // job is submitted right after the sequencer takes a speculative bin of
+  // the first one's job, and must start within one slot, the gap between
+  // the first job's last two slots.
+  task automatic test_priority_two();
+    localparam int ROUNDS = 4;
+    int              first_ctx;
+    int              second_ctx;
+    sbk_job          running;
+    sbk_job          second;
+    longint unsigned setup;
+    longint unsigned started;
+    longint unsigned slot_time;
+    longint unsigned began;
+    int              seen;
+    int              last;
+    int              late;
+
+    if (!offload) $fatal(1, "priority_two runs in the offload build");
+    load_l5();
+    first_ctx  = $urandom_range(CTX - 1, 0);
+    second_ctx = (first_ctx + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    for (int c = 0; c < CTX; c++) begin
+      if (c == first_ctx || c == second_ctx) set_setup(c, 1, 1'b1);
+      else set_setup(c, $urandom_range(4, 2), 1'b0);
+    end
+
+    refill_bins  = 4;
+    refill_k     = 2;
+    refill_pilot = 1'b1;
+    for (int c = 0; c < CTX; c++) begin
+      if (c == first_ctx || c == second_ctx) continue;
+      for (int n = 0; n < 2; n++)
+        submit_counted(short_job($sformatf("priority_two_c%0d_%0d", c, n), c, refill_bins, refill_k, refill_pilot));
+      refill[c] = 1'b1;
+    end
+    start_reader();
+
+    late = 0;
+    for (int r = 0; r < ROUNDS; r++) begin
+      running = short_job($sformatf("priority_two_first_%0d", r), first_ctx, 4, 2, 1'b1);
+      env.submit_job(running);
+      second = short_job($sformatf("priority_two_second_%0d", r), second_ctx, 2, 2, 1'b1);
+      env.write_descriptor(second_ctx, second.cfg);
+
+      // a speculative bin of the first priority job
+      seen = sbk_hub::slots.size();
+      while (!(sbk_hub::slots.size() > seen && speculative_now() &&
+               sbk_hub::slots[$].tag.ctx == 2'(first_ctx) && sbk_hub::slots[$].tag.job == 8'(running.number)))
+        @(posedge env.sys.core_clk);
+      last      = sbk_hub::slots.size() - 1;
+      slot_time = sbk_hub::slots[last].cycle - sbk_hub::slots[last-1].cycle;
+      submit_staged(second, setup);
+      wait_first_slot(second_ctx, second.number, 2000000, started);
+
+      $display("[%0t] priority_two: round %0d, ctx %0d job %0d started %0d cycles after submission during bin %0d of ctx %0d, slot %0d cycles",
+               $time, r, second_ctx, second.number, started - setup, sbk_hub::slots[last].tag.bin, first_ctx,
+               slot_time);
+      if (started - setup > slot_time) begin
+        `SBK_ERROR(("priority_two: round %0d, ctx %0d job %0d started %0d cycles after its submission, one slot is %0d",
+                    r, second_ctx, second.number, started - setup, slot_time));
+        show_slots(setup, started);
+        late++;
+      end
+
+      // both records before the next round
+      began = sbk_hub::core_cycle;
+      while (!running.matched || !second.matched) begin
+        @(posedge env.sys.core_clk);
+        if (sbk_hub::core_cycle - began > 2000000)
+          $fatal(1, "priority_two: round %0d, the priority records never matched", r);
+      end
+      checks++;
+    end
+    $display("[%0t] priority_two: %0d of %0d rounds over one slot", $time, late, ROUNDS);
+    stop_reader();
+  endtask
+
+  // ===========================================================================
+  // Priority context with a full ring
+  // ===========================================================================
+
+  // The priority context has a one-entry ring that is not read, and two jobs
+  // queued behind the one whose record fills it. It must not hold the slot
+  // boundary while its ring is full, so the backlogged context keeps taking
+  // slots and writing records. Once its ring is read again the queued jobs
+  // finish and every record is compared with the model.
+  task automatic test_priority_ring_full();
+    int              urgent;
+    int              other;
+    sbk_job          filler;
+    sbk_job          waiting[2];
+    bit [15:0]       head;
+    bit [15:0]       empty_head;
+    int              done;
+    int              slot_count;
+    longint unsigned began;
+    longint unsigned full_cycle;
+
+    if (!offload) $fatal(1, "priority_ring_full runs in the offload build");
+    load_l5();
+    urgent = $urandom_range(CTX - 1, 0);
+    other  = (urgent + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    set_setup(urgent, 1, 1'b1);
+    set_setup(other, 2, 1'b0);
+    env.rings.setup(urgent, env.rings.base[urgent], 0);
+    env.rings.reading[urgent] = 1'b0;
+    empty_head = env.rings.head[urgent];
+
+    refill_bins  = 2;
+    refill_k     = 2;
+    refill_pilot = 1'b1;
+    for (int n = 0; n < 2; n++)
+      submit_counted(short_job($sformatf("priority_ring_full_c%0d_%0d", other, n), other, refill_bins, refill_k,
+                               refill_pilot));
+    refill[other] = 1'b1;
+    start_reader();
+
+    filler = short_job("priority_ring_full_filler", urgent, 1, 2, 1'b1);
+    env.submit_job(filler);
+    foreach (waiting[n]) begin
+      waiting[n] = short_job($sformatf("priority_ring_full_waiting_%0d", n), urgent, 2, 2, 1'b1);
+      env.submit_job(waiting[n]);
+    end
+
+    // the filler's record takes the only entry
+    began = sbk_hub::core_cycle;
+    do begin
+      repeat (200) @(posedge env.sys.core_clk);
+      env.rings.read_head(urgent, head);
+      if (sbk_hub::core_cycle - began > 2000000) $fatal(1, "priority_ring_full: the priority ring never filled");
+    end while (head == empty_head);
+    full_cycle = sbk_hub::core_cycle;
+
+    // the backlogged context goes on
+    done  = matched_records(other);
+    began = sbk_hub::core_cycle;
+    while (matched_records(other) < done + 3) begin
+      @(posedge env.sys.core_clk);
+      if (sbk_hub::core_cycle - began > 1000000)
+        $fatal(1, "priority_ring_full: ctx %0d wrote %0d records in %0d cycles while the ring of priority ctx %0d was full",
+               other, matched_records(other) - done, sbk_hub::core_cycle - began, urgent);
+    end
+    slot_count = slots_between(other, full_cycle, sbk_hub::core_cycle, 1'b0);
+    $display("[%0t] priority_ring_full: ctx %0d took %0d slots and wrote 3 records while the ring of ctx %0d was full",
+             $time, other, slot_count, urgent);
+    if (slot_count < 3)
+      `SBK_ERROR(("priority_ring_full: ctx %0d took only %0d slots while the priority ring was full", other, slot_count));
+    foreach (waiting[n])
+      if (waiting[n].matched) `SBK_ERROR(("priority_ring_full: job %0d finished with its ring full", waiting[n].number));
+
+    // reading again lets the queued priority jobs finish
+    env.rings.reading[urgent] = 1'b1;
+    began = sbk_hub::core_cycle;
+    while (!filler.matched || !waiting[0].matched || !waiting[1].matched) begin
+      @(posedge env.sys.core_clk);
+      if (sbk_hub::core_cycle - began > 2000000)
+        $fatal(1, "priority_ring_full: the priority records never matched once the ring was read");
+    end
+    stop_reader();
+    checks++;
   endtask
 
   // ===========================================================================

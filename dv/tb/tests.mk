@@ -77,6 +77,22 @@ $(eval $(call top_test,end_behind_record,ax,end_behind_record,111,SBK_LAYOUT_SIZ
 $(eval $(call top_test,priority_queued,ax,priority_queued,98,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,priority_early_turn,ax,priority_early_turn,99,SBK_LAYOUT_SIZE))
 
+# Priority start against one slot, and priority contexts that are held or full
+$(eval $(call top_test,priority_queued_start,ax,priority_queued_start,98,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_two,ax,priority_two,102,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_ring_error,ax,priority_ring_error,103,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_ring_full,ax,priority_ring_full,104,SBK_LAYOUT_SIZE))
+
+# A priority job queued behind its context's last bin starts about 2.7 slots
+# after submission (8,418 to 8,426 cycles against 3,081-cycle bins), because
+# it begins only once the peak unit has taken the old job's end, and its
+# noise pass then waits for an empty sequencer.
+KNOWN_FAILING += top_ax_priority_queued_start
+
+# A second priority context waits behind the first one's speculative bin,
+# which is not killed for it, about two slots (6,274 to 6,279 cycles).
+KNOWN_FAILING += top_ax_priority_two
+
 
 # Registers, rings and interrupts
 $(eval $(call top_test,reg_map,ax,reg_map,61,SBK_LAYOUT_SIZE))
