@@ -455,9 +455,10 @@ has a read error or a full ring, weights 1:1:1:1, and reset.
 
 The top-level priority tests, run again under the coverage simulator's own
 random stream, showed a case in which a priority job started two slots
-after its submission. The slot choice was changed by its designer, and the
-change has not yet been worked through by a reviewer who took no part in
-it. The finding is listed below.
+after its submission. The slot choice was changed by its designer (R6-1).
+A second review then worked cases through the changed slot choice and
+found R6-2 to R6-9. R6-2 and R6-4 leave the one-slot start of the
+requirements unmet, and their tests are listed as known failures.
 
 .. list-table:: Findings on the priority start
    :header-rows: 1
@@ -484,3 +485,74 @@ it. The finding is listed below.
        while a priority job waits to begin or for its first slot.
      - ``top_ax_priority_queued``, ``top_ax_priority``,
        ``top_ax_priority_early_turn``
+   * - R6-2
+     - A priority job submitted while the last bin of its own context's
+       running job is taken starts its first slot 8,418 to 8,426 cycles
+       after submission, against 3,081-cycle bins. It begins only once
+       the last bin has committed and the peak unit has taken the old
+       job's end, and its noise pass then needs an empty sequencer.
+       ``top_ax_priority_queued`` checks only that no other slot is kept.
+     - High
+     - Not fixed. The fix needs a second record state in the peak unit,
+       so that a job can begin before the previous job's end is taken.
+     - ``top_ax_priority_queued_start`` (known failing)
+   * - R6-3
+     - The terms ``!held`` and ``ring_room`` that keep a held or full
+       priority context from holding the boundary had no test. Without
+       the ``ring_room`` term a context beside a full priority ring got
+       no slot, and every priority test still passed.
+     - Medium
+     - Tests only. A held priority context and a priority context with a
+       full ring that is not read run beside contexts that must keep
+       getting slots, with every record compared with the model. The
+       ring-full test fails on a copy of the slot choice without the
+       ``ring_room`` term, and both fail without both terms. The
+       ``!held`` term alone changes nothing, because a held context
+       never has ring room.
+     - ``top_ax_priority_ring_error``, ``top_ax_priority_ring_full``
+   * - R6-4
+     - With two priority contexts, a job of the second one that arrives
+       during a speculative bin of the first waits for that bin, because
+       a priority context's speculative bin is never killed. It starts
+       6,274 to 6,279 cycles after submission, against 3,081-cycle bins.
+       This is older than R6-1.
+     - Medium
+     - Not fixed. Interface section 2.6 states the behaviour.
+     - ``top_ax_priority_two`` (known failing)
+   * - R6-5
+     - The hold can idle the FFT for a priority job that then gets no
+       slot, because ring room does not count the ending job's record
+       until its ring write starts. A speculative bin can be killed for
+       nothing in the cycle after a hold ends.
+     - Low
+     - Throughput only, described in units section 7.
+     - None
+   * - R6-6
+     - After an abort and a new submission the hold lasts while the
+       flushed records are written one at a time, which the
+       specification did not say.
+     - Low
+     - Described in interface section 2.6 and units section 7.
+     - None
+   * - R6-7
+     - The scheduler checker kept a submission done in the cycle of an
+       abort as waiting to begin, while the scheduler flushes it, because
+       its entry was allocated a cycle earlier.
+     - Low
+     - The checker clears the count of unbegun jobs on an abort.
+     - The priority, share, scheduling, kill and ring tests of the
+       offload build
+   * - R6-8
+     - The scheduler checker does not assert the hold for a running
+       priority job with bins left, as while it drains after a discard.
+     - Low
+     - Open. The priority tests check the slots of such a job at the
+       top level.
+     - ``top_ax_priority``, ``top_ax_kill_own_context``
+   * - R6-9
+     - Interface section 2.6 did not say that strict priority also covers
+       the priority context's own job boundaries.
+     - Low
+     - The section states that the other contexts get no slot while the
+       boundary is held and that their timeouts keep counting.
+     - None

@@ -375,20 +375,37 @@ slot (at 2:1:1:1 a window can hold 14 slots of a weight-1 context against
 a share of 12.8).
 
 While a priority job is ready, no bin of another context is offered to the
-sequencer. A priority job that has been accepted but cannot issue yet,
-because it is being read from the queue or waits for the last job of its
-context to commit its bins and pass its end to the registers, holds the
-slot boundary in the same way, and the sequencer waits empty. The same
-holds while a running priority job has bins left. A held priority context,
-or one whose ring has no room, holds nothing. A bin of another context
-that the sequencer holds ahead of the running slot (a speculative bin) is
-killed as soon as a priority job is ready or holds the boundary, and a bin
-offered before that is killed as soon as the sequencer takes it. The
-priority job is offered once the running slot has left the sequencer, so
-it starts within one slot. The killed bin runs again later, its context
-gets the credit back and keeps the turn, because priority slots do not
-move the turn. SLOT_COUNT counts such a bin once when the
-sequencer took it and again when it runs.
+sequencer. A priority job that has been accepted but cannot issue yet holds
+the slot boundary in the same way, and the sequencer waits empty. This
+covers the time while the job is read from the queue and while the last
+job of its context commits its bins and passes its end to the registers.
+After an abort followed by a new submission it also covers the time while
+the FLUSHED records of the aborted queue are written, one at a time. The
+same holds while a running priority job has bins left. Strict priority
+therefore also covers the priority context's own job boundaries. The other
+contexts get no slot while the boundary is held, and their timeouts keep
+counting. A held priority context, or one whose ring has no room, holds
+nothing.
+
+A bin of another context that the sequencer holds ahead of the running
+slot (a speculative bin) is killed as soon as a priority job is ready or
+holds the boundary, and a bin offered before that is killed as soon as the
+sequencer takes it. The priority job is offered once the running slot has
+left the sequencer, so it starts within one slot. The killed bin runs
+again later, its context gets the credit back and keeps the turn, because
+priority slots do not move the turn. SLOT_COUNT counts such a bin once
+when the sequencer took it and again when it runs.
+
+A speculative bin of a priority context is not killed, also not for
+another priority context. A job of a second priority context that arrives
+during such a bin waits for the running slot and the speculative bin, and
+starts about two slots after its submission (``top_ax_priority_two``).
+A priority job submitted while the last bin of its own context's running
+job is taken begins only once the peak unit has taken that job's end, and
+its noise pass then waits for an empty sequencer. It starts about 2.7
+slots after its submission (``top_ax_priority_queued_start``). Both cases
+miss the one-slot start of the requirements and are listed as known
+failures.
 
 Abort ends the running job of the context with ABORTED and writes one
 FLUSHED record for every entry behind it, in queue order. A timeout ends

@@ -465,6 +465,16 @@ the priority context's own job boundary this leaves the FFT idle while
 the last bin commits and the next job begins. Priority slots leave the turn where it was, and
 the bin runs again with the context's next slot.
 
+The hold costs throughput in two cases. The ring room of a context does
+not count the record of its ending job until that record's ring write
+starts, so the hold can idle the FFT for a priority job that then finds
+no ring room and gets no slot. The kill of a speculative bin is decided
+from the hold a cycle late, so for one cycle after a hold ends a
+speculative bin can still be killed, and it runs again later. After an
+abort followed by a new submission the hold lasts while the flushed
+entries pass the end port one at a time. Records do not change in any of
+these cases.
+
 A read error on a bin is taken at once, also while the rerun of a
 discarded bin has not yet committed, because the error's kill cuts only
 slots issued after the rerun. An abort or timeout stops the engine's issue
