@@ -375,7 +375,11 @@ software reads it from its result ring.
    * - Use case 3: priority job started within one slot during a speculative bin
      - top_ax_sched_priority, top_ax_priority
    * - Use case 3: priority job submitted while its context's last job still commits
-     - top_ax_priority_queued
+     - top_ax_priority_queued, top_ax_priority_queued_start (timed against one slot, known failing)
+   * - Use case 3: priority job of a second priority context during the first one's speculative bin, timed against one slot
+     - top_ax_priority_two (known failing)
+   * - A held priority context and a priority context with a full ring that is not read, the other contexts kept getting slots
+     - top_ax_priority_ring_error, top_ax_priority_ring_full
    * - Priority job and abort while a context of weight 1 holds an early turn
      - top_ax_priority_early_turn
    * - Use case 3: isolation under abort, timeout, read error and retries, other contexts equal to solo runs
