@@ -510,7 +510,9 @@ module sbk_sched_checker
 
   // Jobs accepted and neither begun nor flushed, and a begun job whose
   // first slot has not been taken. An abort flushes the entries waiting
-  // when it fires and stops a job before its first slot.
+  // when it fires and stops a job before its first slot. A submission done
+  // in the abort's cycle had its entry allocated a cycle earlier, so it is
+  // flushed with the others.
   logic [CTX-1:0][2:0] unbegun;
   logic [CTX-1:0]      unserved;
   logic [CTX-1:0]      priority_pending;
@@ -522,7 +524,7 @@ module sbk_sched_checker
     end else begin
       for (int c = 0; c < CTX; c++) begin
         if (abort_fire && abort_ctx == CTX_W'(c)) begin
-          unbegun[c] <= 3'(accept_now && submit_ctx == CTX_W'(c));
+          unbegun[c] <= '0;
         end else begin
           unbegun[c] <= unbegun[c] + 3'(accept_now && submit_ctx == CTX_W'(c)) -
                         3'(start_fire && start_tag.ctx == CTX_W'(c));
