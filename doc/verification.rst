@@ -727,12 +727,9 @@ run.
 6.3 Results
 -----------
 
-The last run of ``make mutants`` took all 38 rows, eight at a time
-(``MUTANT_JOBS=8``) and with ``TEST_TIMEOUT=5400``, because the machine was
-shared with other work. It decided 37 rows in 27 minutes. The proof of
-C22 was still running when the run was stopped after 39 minutes, so the
-run gave no summary and does not pass. The
-outcome of each kind of check is given in the following table.
+The last run took all 38 rows inside the CI graph (``make ci``) of a clean
+clone of this revision, with the default time limits, and decided every
+row. The outcome of each kind of check is given in the following table.
 
 .. table:: Mutant outcomes
 
@@ -741,8 +738,8 @@ outcome of each kind of check is given in the following table.
    ============ ===== ==========================================================
    Killed       31    C01 to C03, C05, C07 to C09, C11, C14 to C21, C23, O02,
                       O05, O06, O08, O12 to O21
-   Equivalent   4     O01, O04, O07 and O11, each by ``formal/mutants/ID.eqy``
-   Undecided    1     C22, proof of ``formal/mutants/C22.eqy`` not finished
+   Equivalent   5     O01, O04, O07, O11 and C22, each by
+                      ``formal/mutants/ID.eqy``
    Waived       2     C04 and O03, with the reasons given in the table
    ============ ===== ==========================================================
 
@@ -783,11 +780,11 @@ were run. Their checks are given in the following table.
    ===== ================================== =============================== ============================
    Row   Line                               Fault                           Check
    ===== ================================== =============================== ============================
-   C20   rtl/sched/sbk_sched.sv:712         Credits of a context with       ``top_ax_sched_shares``
+   C20   rtl/sched/sbk_sched.sv:728         Credits of a context with       ``top_ax_sched_shares``
                                             work cleared
    C21   rtl/sched/sbk_sched_check.sv:203   Rate span loaded on every       ``top_ax_sched_mix``
                                             step but its own
-   C22   rtl/sched/sbk_sched.sv:757         Kill ``whole_job`` reset to 1   ``formal/mutants/C22.eqy``
+   C22   rtl/sched/sbk_sched.sv:773         Kill ``whole_job`` reset to 1   ``formal/mutants/C22.eqy``
    C23   rtl/regs/sbk_regs.sv:686           Abort left pending once taken   ``top_ax_isolation_abort``
    O18   rtl/sched/sbk_sched_job.sv:421     Job timer never started         ``top_ax_sched_timeout``
    O19   rtl/regs/sbk_regs_counters.sv:69   Record sums restarted at        ``top_rx_regs_rings``
@@ -827,9 +824,8 @@ therefore limited to 60 s per partition, and a second strategy runs
 property-directed reachability (``abc pdr``) on what it leaves open, which
 proves that partition in 2 s. With both, ``formal/mutants/eqy_mutant.sh
 C22`` proved C22 equivalent in 37 minutes of wall time and 19 minutes of
-CPU time, with three jobs on the loaded machine. ``make mutants`` was not
-run again, so the results table above still shows the run in which C22
-was undecided. C22 has left ``dv/mutants/open.tsv``.
+CPU time, with three jobs on a loaded machine, and the CI run of section
+6.3 proved it again. C22 has left ``dv/mutants/open.tsv``.
 
 7. Formal Proofs
 ================

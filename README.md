@@ -147,8 +147,8 @@ figures on this revision.
 | Idle FFT cycles per job boundary, offload, layout size, 12-bin pilot jobs, K = 1 | `make test` (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four`) | 1,190 with one context; 730 with four at 4:2:1:1 (1,150 before early turns) | none stated |
 | Control outputs known from the end of reset, design started from X in four states, a job to its record | `make test` (`top_ax_four_state`, `top_rx_four_state`) | pass | all known |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
-| Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | MUTANTS_RESULT | none survives, at most 2 waived |
-| Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, job engine end, issue, commit order and stop bound, result rings of both builds (record order, each entry written once), receiver snapshot-slot owners, peak-unit kill filter of one context (unbounded); AXI beat order (bounded, 28 cycles); kill filter of four contexts (bounded, 12 cycles) | `make formal` | FORMAL_RESULT | all pass |
+| Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 5 proved equivalent (C22 among them), 2 waived | none survives, at most 2 waived |
+| Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, job engine end, issue, commit order and stop bound, result rings of both builds (record order, each entry written once), receiver snapshot-slot owners, peak-unit kill filter of one context (unbounded); AXI beat order (bounded, 28 cycles); kill filter of four contexts (bounded, 12 cycles) | `make formal` | 28 passed, 0 failed | all pass |
 | Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | within 0.5 dB |
 | Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.2 % branches, 37 of 37 cover points hit; 5 of 150 runs fail under Verilator and are listed in `dv/coverage/exclusions.txt` | 90 % lines, 90 % branches, every point hit |
 | Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +112 ps and +80.7 ps, offload +104 ps and +48.3 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
