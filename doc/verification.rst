@@ -70,6 +70,12 @@ top-level models. Without that wait, a run of ``make ci`` started its
 top-level coverage runs only after every test, proof and mutant row had
 ended, so the longest jobs came last.
 
+In a clean clone of this revision on the 8-core machine, with little other
+work, ``make ci`` took 50.5 minutes (3,029 s). The two top-level coverage
+models were built in 250 s and 258 s, the mutant rows ended within about 35
+minutes, and the top-level coverage runs started only once the tests had
+ended, so the wait described above does not yet put them first.
+
 The times of the targets run one after the other, as CI ran them before,
 are listed below. They were taken from the files of a clean clone of the
 previous revision on the 8-core machine with little other work.
@@ -1265,32 +1271,27 @@ runs on 11 models and took 44 minutes, of which the models took about 15.
    =============================== ================== ===========
    Figure                          Measured           Target
    =============================== ================== ===========
-   Lines of ``rtl/``               99.3 % (4,260 of   90 %
-                                   4,292)
-   Branches of ``rtl/``            96.2 % (12,980 of  90 %
-                                   13,489)
-   Cover points                    37 of 37 hit       every one
+   Lines of ``rtl/``               99.3 % (4,275 of   90 %
+                                   4,305)
+   Branches of ``rtl/``            96.3 % (13,262 of  90 %
+                                   13,767)
+   Cover points                    40 of 40 hit       every one
    =============================== ================== ===========
 
-Four runs fail under Verilator, whose random stream and evaluation order
-differ from the simulator of record, in which all four pass. They are
-listed in ``dv/coverage/exclusions.txt`` and end with ``$fatal``, which
-leaves no coverage data, except ``top_ax_priority_early_turn``.
-``top_ax_kill_offsets_far`` and ``top_ax_priority_early_turn`` report from
-the sequencer's checker a window write before the previous bin has read
-that phase. A checker error under the error limit neither stops Verilator
-nor sets its exit status, so ``top_ax_priority_early_turn``, whose own
-checks all pass, ends with its pass line and its data is merged.
-``top_rx_rewrite_while_queued_s101`` and ``top_ax_exhaustive`` miss their
-injected signal with every record equal to the model. None of the four
-has been analysed. The figures above come from an earlier run, in
-which ``top_ax_sched_priority`` and ``top_ax_priority`` also failed. The
-first took the noise pass as its slot estimate while the background's
-first bin, with its replica transform, was still running, and now waits
-until that bin has been followed by another. The second met the case of
-design review finding R6-1. Both pass under Verilator, run alone with the
-coverage model's flags, and the coverage report has not been run again
-since.
+The figures above were measured by ``make ci`` in a clean clone of this
+revision, over 164 runs. Only the two known-failing tests of the simulator
+of record, ``top_ax_priority_queued_start`` and ``top_ax_priority_two``,
+fail under Verilator, and they are listed in ``dv/coverage/exclusions.txt``.
+A run also fails when its log holds a checker ``$error``, because an error
+under the error limit leaves Verilator's exit status at 0. The runs that
+failed earlier under Verilator and passed in the simulator of record were
+analysed. ``top_ax_kill_offsets_far`` met a race in the sequencer checker,
+whose two blocks updated and read one queue in the same cycle.
+``top_ax_priority`` met design review finding R6-1 and
+``top_ax_sched_priority`` a slot estimate that left out the replica
+transform. ``top_ax_exhaustive`` and ``top_rx_rewrite_while_queued_s101``
+missed their signal by noise at a level 2.7 dB below the intended one
+(``dv/tb/README.rst`` section 5).
 
 
 9. Netlist Simulation

@@ -122,7 +122,7 @@ figures on this revision.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
-| Per-landing tests | `make test` | 155 passed, 0 failed | all pass |
+| Per-landing tests | `make test` | 172 passed, 0 failed, 2 known issues (`top_ax_priority_queued_start`, `top_ax_priority_two`) | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
 | Bin interval, offload, full size, dual E5a (20-chip data, 100-chip pilot), K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval_e5a_dual`) | 262,195 cycles, of which 16,345 the combiner's hold (16,384 calculated) | none stated |
 | Bin interval, the same for pilot E5a, K = 20 | `make acceptance` (`top_ax_bin_interval_e5a_pilot`) | 344,142 cycles, of which 16,462 the combiner's hold (16,384 calculated) | none stated |
@@ -150,7 +150,7 @@ figures on this revision.
 | Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 5 proved equivalent (C22 among them), 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, job engine end, issue, commit order and stop bound, result rings of both builds (record order, each entry written once), receiver snapshot-slot owners, peak-unit kill filter of one context (unbounded); AXI beat order (bounded, 28 cycles); kill filter of four contexts (bounded, 12 cycles) | `make formal` | 28 passed, 0 failed | all pass |
 | Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | within 0.5 dB |
-| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.2 % branches, 37 of 37 cover points hit; 5 of 150 runs fail under Verilator and are listed in `dv/coverage/exclusions.txt` | 90 % lines, 90 % branches, every point hit |
+| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit; of 164 runs only the two known issues fail, as in the simulator of record | 90 % lines, 90 % branches, every point hit |
 | Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +112 ps and +80.7 ps, offload +104 ps and +48.3 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
 | Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
 | Park registers of the rings | `make synth` | 2,948 registers, 1,560 um2 (receiver), 1,566 um2 (offload) | none stated |
@@ -160,11 +160,13 @@ figures on this revision.
 
 ## Running the Checks
 
-CI runs
+CI runs `make ci`, which runs the jobs of
 
 ```
 make lint elab test formal coverage mutants
 ```
+
+as one parallel graph and prints each target's summary at the end.
 
 `make test` and `make formal` print one line per test or proof and end
 with `N passed, M failed`. `make coverage` runs every simulation test again
@@ -172,8 +174,8 @@ under Verilator and compares the coverage tool's summary with the targets.
 `make acceptance` adds the full-size jobs and the statistical runs,
 `make synth` synthesizes both builds at the full size and times their hold
 at the fast corner, and `make pnr` lays out the units at the layout size,
-checks the routed netlists for equivalence and runs the netlist tests. On
-an otherwise idle 8-core machine the whole CI run took 78 minutes, of which `make coverage` took 44 and `make mutants` 16. The tools
+checks the routed netlists for equivalence and runs the netlist tests. In a
+clean clone on the 8-core machine `make ci` took 50.5 minutes. The tools
 that run each step, their versions and their commands are in
 `tools/README.rst`. The test organisation and the known-failing convention
 are described in `doc/verification.rst`.
@@ -196,8 +198,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Units not laid out | Stage 1 of the combiner (99,817 cells at the layout size) and stage 2 without its lanes (100,576 cells, with its 64 squaring and 64 float lane modules as black boxes) are above 40,000 cells and are not laid out, because the accumulation lanes, the lane selection, the trial adders and the tree are written inside the stage modules. The FFT is laid out at N = 16 (`SBK_LAYOUT_SMALL_FFT`), so its longer delay lines and other twiddle spans are not laid out, and the spectrum multiplier and the combiner are laid out part by part, with one instance of each stage-2 lane module standing for all 64. There is no top-level layout, so the wires between units and between parts are untimed. Two combiner parts have more pins than a die at 40 % takes and run at 30 % and 11 % |
 | Equivalence settings | Fourteen of the 24 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
 | Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 51 minutes of processor time, and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
-| Runs that fail under Verilator | `make coverage` runs every simulation test again under Verilator, whose random stream differs. Five runs fail there and pass in the simulator of record: `top_ax_sched_priority` (seed 51, the first priority job starts 9,236 cycles after its submission against a 3,142-cycle slot), `top_ax_priority` (two slots of other contexts before the urgent job's first slot), `top_ax_kill_offsets_far` (the sequencer checker reports a window write before the previous bin read that phase), and `top_rx_rewrite_while_queued_s101` and `top_ax_exhaustive` (injected signal missed, records equal to the model). None has been analysed, and the two priority cases may be a real scheduler corner. They are listed in `dv/coverage/exclusions.txt` |
-| CI time | The CI run takes 78 minutes against the half hour it aims at, mostly in `make coverage` (44 minutes), whose receiver runs take 4 to 8 minutes each |
+| CI time | `make ci` runs the six CI targets as one parallel graph and took 50.5 minutes in a clean clone on the 8-core machine, against the half hour it aims at. Its jobs add up to about 27,000 core seconds on a loaded machine, mostly the coverage runs and the tests, so a better order alone does not reach the half hour (`doc/verification.rst` section 1.1) |
 | Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job, the receiver rewrite jobs and the jobs of `top_rx_regs_rings` the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
