@@ -208,6 +208,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill from 36 cycles before to 4 after the discard. An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
 | Kill filter proof | The proof of one context is unbounded but its slot model stamps no number in the first cycle of a discard's fence, which the scheduler can do, and the four-context task is bounded at 12 cycles (`doc/verification.rst` section 7.3) |
 | Sequencer waits reached by one test each | The window interlock holds a write only when the combiner reads slower than 12 cycles a phase at W = 256, which `top_ax_interlock_window` alone reaches. The full-code-space term of the interlock (`!frame.full`) cannot be reached at the top level, because a full-code-space write follows its own header, which waits for `read_all`, and removing it passes every test. Removing the full-code-space header wait leaves every record bit-exact and is reported only by the sequencer checker's `assert_header_after_read_all` |
+| Capture rule checks | The one core cycle in which a front-end reset request has arrived but the link still reads as linked is checked only by the slot proof and an assertion, and the one wait state of a capture refused for its partition is documented but not measured by a test (`doc/design_review.rst` section 8) |
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
 | Proof depth | The AXI reader's beat order is bounded at 28 cycles, because its induction with the sample-accounting invariants does not finish in the proof's time limit. The ring proofs assume records reach the registers in job order per context and compare word 0 of each entry only, and the slot proof cuts the link state, so the rule that a slot is never read while capturing is not proved (`doc/verification.rst` section 7.3) |
 | Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system. The unit layouts take the top-level port shares on unit ports |
