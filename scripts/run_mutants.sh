@@ -59,6 +59,12 @@ open_reason() {
 # One row, outcome written to its folder
 # =============================================================================
 
+# Make in a mutant copy. It must not inherit the CI graph's hold on the
+# coverage models, or each row would build them again.
+copy_make() {
+  env -u CI_HOLD MAKEFLAGS= MAKELEVEL= make -C "$1" --no-print-directory BUILD_DIR=build "$2"
+}
+
 run_one() {
   local id=$1
   local work=$work_root/$id
@@ -120,15 +126,14 @@ run_one() {
   ' "$work/$file" > "$work/$file.mutant"
   mv "$work/$file.mutant" "$work/$file"
 
-  # The copy's make must not inherit the CI graph's hold on the coverage
-  # models, or each row would build them again. A build error is not a kill.
-  if ! env -u CI_HOLD MAKEFLAGS= MAKELEVEL= make -C "$work" --no-print-directory BUILD_DIR=build "build-$test" > "$work/build.log" 2>&1; then
+  # A build error is not a kill
+  if ! copy_make "$work" "build-$test" > "$work/build.log" 2>&1; then
     echo "broken does not build ($work/build.log)" > "$work.outcome"
     return
   fi
 
   # A wall-clock time-out decides nothing; the testbench's cycle watchdog does
-  if env -u CI_HOLD MAKEFLAGS= MAKELEVEL= make -C "$work" --no-print-directory BUILD_DIR=build "test-$test" > "$work/test.log" 2>&1; then
+  if copy_make "$work" "test-$test" > "$work/test.log" 2>&1; then
     outcome="survived $test"
   elif grep -q "timed out" "$work/build/$test/result" 2> /dev/null; then
     outcome="not-run $test timed out"
