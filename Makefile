@@ -29,6 +29,15 @@ check_build       = $(firstword $(subst -, ,$(1)))
 check_size        = $(lastword $(subst -, ,$(1)))
 
 # =============================================================================
+# Job times
+# =============================================================================
+
+# Wall, user and system seconds of a command, written to FILE, so that the
+# longest jobs of a run can be listed (make ci-profile)
+# $(call timed,FILE,COMMAND)
+timed             = TIMEFORMAT='%R %U %S'; { time { $(2) ; } ; } 2> $(1)
+
+# =============================================================================
 # Test fragments
 # =============================================================================
 
@@ -47,7 +56,7 @@ include dv/coverage/coverage.mk
 # Top targets
 # =============================================================================
 
-.PHONY: all ci ci-jobs tools lint elab test formal mutants acceptance clean FORCE
+.PHONY: all ci ci-jobs ci-profile tools lint elab test formal mutants acceptance clean FORCE
 
 all: lint elab test formal
 
@@ -140,7 +149,8 @@ mutants:
 	@MUTANT_DIR=$(MUTANT_DIR) scripts/run_mutants.sh --summary
 
 $(MUTANT_OUTCOMES): $(MUTANT_DIR)/%.outcome: FORCE
-	@MUTANT_DIR=$(MUTANT_DIR) scripts/run_mutants.sh --row $*
+	@mkdir -p $(MUTANT_DIR)
+	@$(call timed,$(MUTANT_DIR)/$*.time,MUTANT_DIR=$(MUTANT_DIR) scripts/run_mutants.sh --row $*)
 
 # =============================================================================
 # CI
@@ -184,6 +194,10 @@ ci:
 	MUTANT_DIR=$(MUTANT_DIR) scripts/run_mutants.sh --summary || status=1; \
 	echo "ci: $$(( $$(date +%s) - start )) s, exit $$status"; \
 	exit $$status
+
+# Processor and wall time of the longest jobs of the last run
+ci-profile:
+	@scripts/job_times.sh $(BUILD_DIR) 20
 
 # Full-size jobs and long measurements, outside the per-landing run
 acceptance:

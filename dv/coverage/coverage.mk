@@ -123,9 +123,9 @@ $(COV_DIR)/$(1)/verilator/sim: $(COV_SOURCES)
 	@touch $(COV_DIR)/$(1)/build.start
 	+@start=$$$$(date +%s); \
 	cd $(COV_DIR)/$(1) && \
-	  $(call vlt_build_cmd,$($(1).cov_files),$($(1).cov_top),$($(1).cov_extra),$($(1).cov_defines),.,$(call vlt_cov_flags,$(COV_GROUPS))) \
+	  $(call timed,time.txt,$(call vlt_build_cmd,$($(1).cov_files),$($(1).cov_top),$($(1).cov_extra),$($(1).cov_defines),.,$(call vlt_cov_flags,$(COV_GROUPS))) \
 	  > build.log 2>&1 && \
-	  $(call vlt_compile_cmd,.,$($(1).cov_top)) >> build.log 2>&1 || { tail -n 30 build.log; exit 1; }; \
+	  $(call vlt_compile_cmd,.,$($(1).cov_top)) >> build.log 2>&1) || { tail -n 30 build.log; exit 1; }; \
 	echo "coverage build $(1): $(words $($(1).cov_runs)) runs, $$$$(( $$$$(date +%s) - start )) s"
 	@touch -r $(COV_DIR)/$(1)/build.start $$@
 endef
@@ -143,8 +143,8 @@ $(COV_DIR)/runs/$(1)/status: $(COV_DIR)/$($(1).cov_build)/verilator/sim
 	@ln -sfn ../../$($(1).cov_build)/verilator $(COV_DIR)/runs/$(1)/verilator
 	@status=0; start=$$$$(date +%s); \
 	cd $(COV_DIR)/runs/$(1) && \
-	timeout $(COV_TIMEOUT) $(call vlt_run_cmd,$($(1).sim_seed),$($(1).sim_plusargs) $(COV_ERROR_LIMIT)) \
-	  > vsim.log 2>&1 || status=$$$$?; \
+	$(call timed,time.txt,timeout $(COV_TIMEOUT) $(call vlt_run_cmd,$($(1).sim_seed),$($(1).sim_plusargs) $(COV_ERROR_LIMIT)) \
+	  > vsim.log 2>&1) || status=$$$$?; \
 	if [ $$$$status -eq 124 ]; then \
 	  echo "FAIL timed out after $(COV_TIMEOUT) s" > status; \
 	elif [ ! -s coverage.dat ]; then \

@@ -24,8 +24,8 @@ FORMAL_TESTS += $(1)
 $(BUILD_DIR)/$(1)/result: formal/$(2).sby FORCE
 	@rm -f $$@
 	@mkdir -p $$(@D)
-	@if timeout $(TEST_TIMEOUT) $(FORMAL_RUN) $(FORMAL_DIR)/$(2)_$(3) formal/$(2).sby $(3) \
-	  > $$(@D)/sim.log 2>&1; then \
+	@if $(call timed,$$(@D)/time.txt,timeout $(TEST_TIMEOUT) $(FORMAL_RUN) $(FORMAL_DIR)/$(2)_$(3) formal/$(2).sby $(3) \
+	  > $$(@D)/sim.log 2>&1); then \
 	  echo "PASS" > $$@; \
 	else \
 	  echo "FAIL proof exit $$$$?" > $$@; \
