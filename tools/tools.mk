@@ -48,7 +48,10 @@ CLOCK_GATE       := sbk_clock_gate
 
 SIM              := poppy
 SIM_VERSION      := $(SIM) --version
-SIM_FLAGS        := sim --timescale 1ns/1ps --stop-after-errors 20
+# One thread each. Tests run side by side, and extra threads took about a
+# quarter more processor time for no shorter run.
+SIM_FLAGS        := sim --timescale 1ns/1ps --stop-after-errors 20 \
+                    --threads 1 --build-threads 1
 
 # Run from the test's own folder, see work_dir. Without DUT modules the
 # simulator keeps every variable in four states, starting from X.
@@ -362,8 +365,8 @@ $(BUILD_DIR)/$(1)/result: FORCE
 	  echo "FAIL DUT module missing, see sim.log" > result; \
 	  exit 0; \
 	fi; \
-	timeout $(TEST_TIMEOUT) $(call sim_cmd,$(2),$(3),$(4),$(5),$(6),$(7),$(8)) \
-	  > sim.log 2>&1 || status=$$$$?; \
+	$(call timed,time.txt,timeout $(TEST_TIMEOUT) $(call sim_cmd,$(2),$(3),$(4),$(5),$(6),$(7),$(8)) \
+	  > sim.log 2>&1) || status=$$$$?; \
 	if [ $$$$status -eq 124 ]; then \
 	  echo "FAIL timed out after $(TEST_TIMEOUT) s" > result; \
 	elif [ $$$$status -ne 0 ]; then \
@@ -402,7 +405,7 @@ SCRIPT_TESTS += $(1)
 $(BUILD_DIR)/$(1)/result: $(3) FORCE
 	@rm -f $$@
 	@mkdir -p $$(@D)
-	@if timeout $(TEST_TIMEOUT) $(2) > $$(@D)/sim.log 2>&1; then \
+	@if $(call timed,$$(@D)/time.txt,timeout $(TEST_TIMEOUT) $(2) > $$(@D)/sim.log 2>&1); then \
 	  echo "PASS" > $$@; \
 	else \
 	  echo "FAIL check exit $$$$?" > $$@; \
