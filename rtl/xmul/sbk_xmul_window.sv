@@ -150,11 +150,10 @@ module sbk_xmul_window
   assign read_one = previous_read > write_count;
   assign read_two = previous_read > write_next;
 
-  // A full-code-space bin waits for the previous bin to be read out whole,
-  // because its block 0 starts every running sum.
+  // Full-code-space writes need no term here. Their bin header waits for
+  // read_all, so no other bin is open once the bin's first write is allowed.
   assign interlock_ok = !previous_open
-                     || (previous_same_job && !frame.full
-                         && ((keep == 2'b11) ? read_two : read_one));
+                     || (previous_same_job && ((keep == 2'b11) ? read_two : read_one));
   assign header_ok = !frame.header_frame || !(hdr_pending && (hdr_tag == frame.tag));
   assign may_write    = head_valid && !frame_empty && inverse && !killed
                      && interlock_ok && header_ok && !kill.valid;
