@@ -62,7 +62,9 @@ module sbk_peak_filter_formal
   logic                  closed;       // last result ended its slot
   logic [SLOT_SEQ_W-1:0] stamped;      // numbers stamped in the job, saturating
   logic [   NUMBERS-1:0] dead;
+  logic [   NUMBERS-1:0] cut;          // dead through a kill
   logic                  fence;
+  logic                  fence_new;    // first cycle of the fence
   logic [SLOT_SEQ_W-1:0] fence_seq;
 
   logic                  started = 1'b0;
@@ -102,8 +104,8 @@ module sbk_peak_filter_formal
   always_comb begin
     assume (rst_n == started);
 
-    // The proof follows one context alone, and the bounded run lets the
-    // others take any traffic
+    // The prove task follows one context alone, and the contexts task lets
+    // the other three take any traffic
 `ifdef ONE_CONTEXT
     assume (start_ctx == WATCHED && kill_ctx == WATCHED && result_ctx == WATCHED);
 `endif
@@ -117,10 +119,19 @@ module sbk_peak_filter_formal
     // result, and none after a whole-job kill or while a discard's kill is
     // pending. A preempted slot, the newest, live and without results, gives
     // its number back.
-    if (stamp) assume (!whole && !fence && SLOT_SEQ_W'(head - low) <= SLOT_SEQ_W'(SLOTS_IN_FLIGHT));
+    if (stamp)
+      assume (!whole && (!fence || fence_new) &&
+              SLOT_SEQ_W'(head - low) <= SLOT_SEQ_W'(SLOTS_IN_FLIGHT));
     if (unstamp)
-      assume (!stamp && !whole && !fence && !watched_result && !watched_kill && stamped != '0 &&
-              head - SLOT_SEQ_W'(1) != low && !dead[head-SLOT_SEQ_W'(1)]);
+      assume (!stamp && !whole && (!fence || fence_new) && !watched_result && !watched_kill &&
+              stamped != '0 && head - SLOT_SEQ_W'(1) != low && !cut[head-SLOT_SEQ_W'(1)] &&
+              (!dead[head-SLOT_SEQ_W'(1)] || fence_new));
+
+    // The scheduler sees a discard a cycle after the filter, so in the
+    // fence's first cycle it can still stamp a number or preempt the newest
+    // slot, which the discard has made dead. It stamps nothing in the cycle
+    // of its own kill pulse, because it drains from the kill's cause on.
+    if (stamp && fence_new) assume (!watched_kill);
 
     // A kill cuts from a stamped number of the job to the newest one, or
     // cuts nothing.
@@ -151,12 +162,18 @@ module sbk_peak_filter_formal
       closed    <= 1'b0;
       stamped   <= '0;
       dead      <= '0;
+      cut       <= '0;
       fence     <= 1'b0;
+      fence_new <= 1'b0;
       fence_seq <= '0;
     end else begin
+      fence_new <= 1'b0;
+
+      // A number stamped under the fence dies with the discard's kill
       if (stamp) begin
         head       <= head + SLOT_SEQ_W'(1);
-        dead[head] <= 1'b0;
+        dead[head] <= fence;
+        cut[head]  <= 1'b0;
         if (stamped != '1) stamped <= stamped + SLOT_SEQ_W'(1);
       end
       if (unstamp) begin
@@ -168,7 +185,10 @@ module sbk_peak_filter_formal
         if (kill_whole) whole <= 1'b1;
         else if (!kill_empty) begin
           for (int n = 0; n < NUMBERS; n++) begin
-            if (inside_range(SLOT_SEQ_W'(n), kill_first, kill_last)) dead[n] <= 1'b1;
+            if (inside_range(SLOT_SEQ_W'(n), kill_first, kill_last)) begin
+              dead[n] <= 1'b1;
+              cut[n]  <= 1'b1;
+            end
           end
         end
         if (fence && kill_covers_fence) fence <= 1'b0;
@@ -180,6 +200,7 @@ module sbk_peak_filter_formal
         // A slot stamped in the cycle of the discard is killed with the rest
         if (result_end && result_overflow && !expect_stale) begin
           fence     <= 1'b1;
+          fence_new <= 1'b1;
           fence_seq <= result_seq;
           for (int n = 0; n < NUMBERS; n++) begin
             if (n != result_seq &&
@@ -197,6 +218,7 @@ module sbk_peak_filter_formal
         closed  <= 1'b1;
         stamped <= '0;
         dead    <= '0;
+        cut     <= '0;
         fence   <= 1'b0;
       end
     end
@@ -211,7 +233,6 @@ module sbk_peak_filter_formal
     if (rst_n && watched_result) assert (stale == expect_stale);
   end
 
-`ifdef ONE_CONTEXT
   // ===========================================================================
   // Invariants for the induction
   // ===========================================================================
@@ -234,7 +255,7 @@ module sbk_peak_filter_formal
   assign design_seen      = u_filter.seen_seq[WATCHED];
   assign design_fence     = u_filter.fence_valid[WATCHED];
   assign design_fence_seq = u_filter.fence_seq[WATCHED];
-  assign pending          = u_filter.kill_q_valid;
+  assign pending          = u_filter.kill_q_valid && u_filter.kill_q_ctx == WATCHED;
   assign pending_whole    = u_filter.kill_q_whole;
   assign pending_first    = u_filter.kill_q_first;
   assign pending_last     = u_filter.kill_q_last;
@@ -251,6 +272,7 @@ module sbk_peak_filter_formal
       if (running) begin
         assert (head != low && SLOT_SEQ_W'(head - low) <= SLOT_SEQ_W'(SLOTS_IN_FLIGHT + 1));
         assert (stamped == '1 || SLOT_SEQ_W'(head - first) == stamped);
+        assert (!fence_new || fence);
         if (fence)
           assert (design_fence && design_fence_seq == fence_seq && !whole &&
                   inside_range(low, fence_seq, head - SLOT_SEQ_W'(1)) &&
@@ -273,11 +295,41 @@ module sbk_peak_filter_formal
             if (in_window(SLOT_SEQ_W'(n))) assert (design_dead[n] || pending_cut);
           end else if (in_window(SLOT_SEQ_W'(n))) begin
             assert (dead[n] == (design_dead[n] || pending_cut || behind_fence));
+            assert (cut[n] == (design_dead[n] || pending_cut));
           end else begin
             assert (!design_dead[n]);
           end
         end
       end
+    end
+  end
+
+`ifdef CHECK_COVER
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+
+  // Number stamped in the first cycle of a fence
+  logic                  late_valid;
+  logic [SLOT_SEQ_W-1:0] late_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid <= 1'b0;
+      late_seq   <= '0;
+    end else if (watched_start) begin
+      late_valid <= 1'b0;
+    end else if (stamp && fence_new) begin
+      late_valid <= 1'b1;
+      late_seq   <= head;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (stamp && fence_new);
+      cover (unstamp && fence_new);
+      cover (watched_result && late_valid && result_seq == late_seq && !design_fence && stale);
     end
   end
 `endif

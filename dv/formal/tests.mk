@@ -100,8 +100,9 @@ $(call formal_test,regs_ring,rx_reach)
 $(call formal_test,regs_ring,ax_reach)
 
 # =============================================================================
-# Peak unit kill filter, one context unbounded, four contexts to 12 cycles
+# Peak unit kill filter, one and four contexts unbounded
 # =============================================================================
 
 $(call formal_test,peak_filter,prove)
 $(call formal_test,peak_filter,contexts)
+$(call formal_test,peak_filter,reach)
