@@ -381,9 +381,12 @@ and R4-8.
        cycles, is too short for a discard and its kill to meet a number
        wrap.
      - Low
-     - None yet. The proof's limits are stated in the verification plan,
-       section 7.3.
-     - ``sbk_peak_checker`` kill rule in every top-level test
+     - None needed in the filter. The slot model now stamps a number or
+       gives the newest one back in the first cycle of a fence, and the
+       four-context task is proved unbounded by k-induction at depth 8.
+     - ``formal_peak_filter_prove``, ``formal_peak_filter_contexts``,
+       ``formal_peak_filter_reach``, ``sbk_peak_checker`` kill rule in
+       every top-level test
 
 The cases also checked and found sound were two kills of a context that
 meet in the engine, where the older first number wins and the bins and

@@ -370,6 +370,8 @@ software reads it from its result ring.
      - top_ax_interlock_window
    * - Full-code-space header held until every bin has been read, within its job and after another context's windowed job
      - top_ax_interlock_full_space
+   * - No full-code-space plane write while another bin is open in the combiner (``assert_full_write_alone`` in ``sbk_xmul_checker``)
+     - top_ax_interlock_full_space, top_ax_full_space_short, _long, _retry, _mixed, top_rx_full_space_joined
    * - Abort whose kill lands on the cycle in which the combiner takes a bin header, the header taken in the cycle of its own kill at least once in six rounds, the next jobs of both contexts bit-exact
      - top_ax_kill_header_cycle
    * - Peak list, threshold and record against an independent reference, back-to-back results, kills, and a job ending right after its noise pass
@@ -904,15 +906,25 @@ flight and the begin sequence to these counts, and the busy sets are
 compared per context before they are merged. With them k-induction closes
 at depth 4.
 
-The kill filter proof takes ``sbk_peak_filter`` alone with a model of one
+The kill filter proofs take ``sbk_peak_filter`` alone with a model of one
 context's slots. The model stamps numbers at most ``SLOTS_IN_FLIGHT``
 ahead of the last result, gives a preempted number back, sends results in
 issue order from stamped numbers, and marks a number dead when a kill cuts
 it or a discard comes before it. Kills cut from any stamped number of the
-job to the newest one, or nothing, or the whole job. Invariants tie the
-filter's map, fence and pending kill to the model, so the induction closes
-at depth 8. That the peak unit passes a result on to its lists, sums and
-records only when the filter lets it through is asserted in
+job to the newest one, or nothing, or the whole job. The scheduler sees a
+discard one cycle after the filter, so in the first cycle of the
+discard's fence the model may still stamp a number, which is dead, or give
+the newest number back. It stamps nothing in the cycle of the context's own
+kill pulse, because the scheduler's job engine drains from the cause of a
+kill until the cycle after its pulse. This is an assumption of the proof
+that no assertion checks in simulation. Invariants tie the filter's map,
+fence and pending kill of the watched context to the model, so the
+induction closes at depth 8, both for one context alone and for the
+watched context beside three others that take any traffic. The cover task
+reaches a stamp and a preemption in the first cycle of a fence, and a
+result of the number stamped then that the kill's range drops after the
+fence has come down. That the peak unit passes a result on to its lists,
+sums and records only when the filter lets it through is asserted in
 ``sbk_peak_checker`` in every test, together with the same rule on
 unwrapped numbers and the slot window. ``sbk_sched_checker`` asserts the
 stamping window.
@@ -931,7 +943,10 @@ target took 13.8 minutes there, and three proofs reached their limit
 ``formal_sched_queue_owner``). Run again three at a time they passed, and
 their times below are from that run. The two ring cover tasks were
 shortened after the full run, and their times are from a run of the two
-together.
+together. The three kill filter tasks were changed after the full run, and
+their times are from ``make test-formal_peak_filter_prove``,
+``test-formal_peak_filter_contexts`` and ``test-formal_peak_filter_reach``
+run together at a load average of about 30.
 
 .. table:: Formal proofs
 
@@ -1024,13 +1039,18 @@ together.
    formal_regs_ring_ax_reach   Cover: a parked record is written, a second  bitwuzla     All 4 reached       161 s
                                record of a context is written, a write                   within 30 cycles
                                fails, and the data ends before the address
-   formal_peak_filter_prove    The peak unit's kill filter drops a result   bitwuzla,    Unbounded           122 s
+   formal_peak_filter_prove    The peak unit's kill filter drops a result   bitwuzla,    Unbounded           98 s
                                of one context exactly when a kill has cut   k-induction
                                its slot or a discard came before it, for    depth 8
                                any kills, discards, preemptions, job
-                               starts and number wraps
-   formal_peak_filter_contexts The same with the other three contexts       bitwuzla     Bounded, 12 cycles  110 s
-                               taking any traffic
+                               starts and number wraps, with stamps and
+                               preemptions in the first cycle of a fence
+   formal_peak_filter_contexts The same with the other three contexts       bitwuzla,    Unbounded           106 s
+                               taking any traffic                           k-induction
+                                                                            depth 8
+   formal_peak_filter_reach    Cover: a stamp and a preemption in the       bitwuzla     All 3 reached       16 s
+                               first cycle of a fence, and a result of                   within 7 cycles
+                               that stamp dropped by the kill's range
    =========================== ============================================ ============ =================== ======
 
 The progress bound counts the cycles in which the stopped engine itself
@@ -1061,16 +1081,6 @@ reachability proved 4 of its outputs and timed out on the rest, all on the
 loaded machine, so the invariants are not part of the harness. The cover
 task ``formal_ingest_ax_reach`` shows that 28 cycles reach a delivered beat
 of a second request, 8 held slots, a killed request and an error beat.
-
-The contexts task of the kill filter proof is bounded at 12 cycles,
-because the solver runs out of time past about 16 cycles with four
-contexts of free traffic. The filter's contexts share no state, so the
-unbounded proof of one context carries the property. The bound is too
-short for a discard and its kill to meet a wrap of the slot number. The
-slot model also stamps no number in the first cycle of a discard's fence,
-although the scheduler can take a slot then, one cycle before it sees the
-outcome. The filter covers that slot through the kill's range, which the
-proof does not reach, and ``sbk_peak_checker`` checks it in simulation.
 
 7.4 Assertions in simulation
 ----------------------------
