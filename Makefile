@@ -299,14 +299,14 @@ $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 # stage 2 stay above 40,000 cells, so pnr leaves them and the whole units
 # out.
 
-# STAGE and SPAN follow the generate loop of sbk_fft at N = 4,096
+# STAGE and SPAN follow the generate loop of sbk_fft at N = 4,096. A
+# rotation or twiddle layout is named by the stage that it follows.
 FFT_LAYOUTS      := fft-stage0 fft-stage1 fft-stage2 fft-stage3 fft-stage4 \
                     fft-stage5 fft-stage6 fft-stage7 fft-stage8 fft-stage9 \
                     fft-stage10 fft-stage11 \
-                    fft-rotate4096 fft-rotate1024 fft-rotate256 fft-rotate64 \
-                    fft-rotate16 fft-rotate4 \
-                    fft-twiddle4096 fft-twiddle1024 fft-twiddle256 \
-                    fft-twiddle64 fft-twiddle16 \
+                    fft-rotate0 fft-rotate2 fft-rotate4 fft-rotate6 fft-rotate8 \
+                    fft-rotate10 \
+                    fft-twiddle1 fft-twiddle3 fft-twiddle5 fft-twiddle7 fft-twiddle9 \
                     fft-top
 PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     rx-sched ax-sched rx-regs ax-regs \
@@ -340,54 +340,54 @@ ax-regs.top      := sbk_regs
 ax-regs.params   := RECEIVER=0
 
 # Stage modules of the FFT at N = 4,096
-fft-top.top            := sbk_fft
-fft-top.boxes          := sbk_fft_sdf sbk_fft_cross sbk_fft_rotate sbk_fft_twiddle
-fft-stage0.top         := sbk_fft_sdf
-fft-stage0.params      := STAGE=0
-fft-stage1.top         := sbk_fft_sdf
-fft-stage1.params      := STAGE=1
-fft-stage2.top         := sbk_fft_sdf
-fft-stage2.params      := STAGE=2
-fft-stage3.top         := sbk_fft_sdf
-fft-stage3.params      := STAGE=3
-fft-stage4.top         := sbk_fft_sdf
-fft-stage4.params      := STAGE=4
-fft-stage5.top         := sbk_fft_sdf
-fft-stage5.params      := STAGE=5
-fft-stage6.top         := sbk_fft_sdf
-fft-stage6.params      := STAGE=6
-fft-stage7.top         := sbk_fft_sdf
-fft-stage7.params      := STAGE=7
-fft-stage8.top         := sbk_fft_sdf
-fft-stage8.params      := STAGE=8
-fft-stage9.top         := sbk_fft_sdf
-fft-stage9.params      := STAGE=9
-fft-stage10.top        := sbk_fft_cross
-fft-stage10.params     := STAGE=10
-fft-stage11.top        := sbk_fft_cross
-fft-stage11.params     := STAGE=11
-fft-rotate4096.top     := sbk_fft_rotate
-fft-rotate4096.params  := SPAN=4096
-fft-rotate1024.top     := sbk_fft_rotate
-fft-rotate1024.params  := SPAN=1024
-fft-rotate256.top      := sbk_fft_rotate
-fft-rotate256.params   := SPAN=256
-fft-rotate64.top       := sbk_fft_rotate
-fft-rotate64.params    := SPAN=64
-fft-rotate16.top       := sbk_fft_rotate
-fft-rotate16.params    := SPAN=16
-fft-rotate4.top        := sbk_fft_rotate
-fft-rotate4.params     := SPAN=4
-fft-twiddle4096.top    := sbk_fft_twiddle
-fft-twiddle4096.params := SPAN=4096
-fft-twiddle1024.top    := sbk_fft_twiddle
-fft-twiddle1024.params := SPAN=1024
-fft-twiddle256.top     := sbk_fft_twiddle
-fft-twiddle256.params  := SPAN=256
-fft-twiddle64.top      := sbk_fft_twiddle
-fft-twiddle64.params   := SPAN=64
-fft-twiddle16.top      := sbk_fft_twiddle
-fft-twiddle16.params   := SPAN=16
+fft-top.top         := sbk_fft
+fft-top.boxes       := sbk_fft_sdf sbk_fft_cross sbk_fft_rotate sbk_fft_twiddle
+fft-stage0.top      := sbk_fft_sdf
+fft-stage0.params   := STAGE=0
+fft-stage1.top      := sbk_fft_sdf
+fft-stage1.params   := STAGE=1
+fft-stage2.top      := sbk_fft_sdf
+fft-stage2.params   := STAGE=2
+fft-stage3.top      := sbk_fft_sdf
+fft-stage3.params   := STAGE=3
+fft-stage4.top      := sbk_fft_sdf
+fft-stage4.params   := STAGE=4
+fft-stage5.top      := sbk_fft_sdf
+fft-stage5.params   := STAGE=5
+fft-stage6.top      := sbk_fft_sdf
+fft-stage6.params   := STAGE=6
+fft-stage7.top      := sbk_fft_sdf
+fft-stage7.params   := STAGE=7
+fft-stage8.top      := sbk_fft_sdf
+fft-stage8.params   := STAGE=8
+fft-stage9.top      := sbk_fft_sdf
+fft-stage9.params   := STAGE=9
+fft-stage10.top     := sbk_fft_cross
+fft-stage10.params  := STAGE=10
+fft-stage11.top     := sbk_fft_cross
+fft-stage11.params  := STAGE=11
+fft-rotate0.top     := sbk_fft_rotate
+fft-rotate0.params  := SPAN=4096
+fft-rotate2.top     := sbk_fft_rotate
+fft-rotate2.params  := SPAN=1024
+fft-rotate4.top     := sbk_fft_rotate
+fft-rotate4.params  := SPAN=256
+fft-rotate6.top     := sbk_fft_rotate
+fft-rotate6.params  := SPAN=64
+fft-rotate8.top     := sbk_fft_rotate
+fft-rotate8.params  := SPAN=16
+fft-rotate10.top    := sbk_fft_rotate
+fft-rotate10.params := SPAN=4
+fft-twiddle1.top    := sbk_fft_twiddle
+fft-twiddle1.params := SPAN=4096
+fft-twiddle3.top    := sbk_fft_twiddle
+fft-twiddle3.params := SPAN=1024
+fft-twiddle5.top    := sbk_fft_twiddle
+fft-twiddle5.params := SPAN=256
+fft-twiddle7.top    := sbk_fft_twiddle
+fft-twiddle7.params := SPAN=64
+fft-twiddle9.top    := sbk_fft_twiddle
+fft-twiddle9.params := SPAN=16
 
 # Parts of the spectrum multiplier and the combiner
 xmul-feed.top      := sbk_xmul_feed
