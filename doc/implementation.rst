@@ -490,21 +490,67 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
    ========= ======== ===================================================
    Unit      Cells    Laid out as
    ========= ======== ===================================================
-   u_fft     155,938  The whole unit at N = 16 (``fft``)
+   u_fft     155,938  Each stage module and the top alone at the layout
+                      size, and the whole unit at N = 16 (``fft``)
    u_xmul    60,226   Each of its seven parts alone, at the layout size
    u_comb    443,368  Six of its eight parts and one instance of each
                       lane module of stage 2, alone at the layout size
    ========= ======== ===================================================
 
-The FFT is written in terms of N, and ``SBK_LAYOUT_SMALL_FFT`` sets N =
-16 for the unit laid out alone. At that size it has four stages: two
-delay-line stages and two stages across the lanes, with two rotations and
-one twiddle multiplier between them, so every stage module of the FFT is
-laid out. The
-larger sizes add stages of the same modules, with longer delay lines and
-another twiddle multiplier for each pair. The testbench of the FFT runs
-at 16 points as well (``fft_small_s11``, ``fft_small_reset_s12`` and
-``fft_small_round_trip_s13``).
+At the layout size the FFT has twelve stages: ten delay-line stages
+(``sbk_fft_sdf``) and two stages across the lanes of a beat
+(``sbk_fft_cross``). A rotation (``sbk_fft_rotate``) follows the first
+stage of each pair and a twiddle multiplier (``sbk_fft_twiddle``) the
+second stage of the first five pairs. Every instance has its own value of
+``STAGE`` or ``SPAN``, so each module is laid out once for every value
+that ``sbk_fft`` gives it, 23 layouts in all. A rotation or twiddle
+layout is named by the stage that it follows. The top (``fft-top``) holds
+the input control, the frame table and the output queue, and is laid out
+with the four stage modules as black boxes. The FFT layouts at the layout
+size are listed below.
+
+.. table:: FFT layouts at N = 4,096
+
+   ============ =================== ========= ================================
+   Layout       Module              Parameter Delay line or contents
+   ============ =================== ========= ================================
+   fft-stage0   ``sbk_fft_sdf``     STAGE=0   512 beats, 9 fakeram7_256x32
+   fft-stage1   ``sbk_fft_sdf``     STAGE=1   256 beats, 5 fakeram7_128x64
+   fft-stage2   ``sbk_fft_sdf``     STAGE=2   128 beats, 5 fakeram7_128x64
+   fft-stage3   ``sbk_fft_sdf``     STAGE=3   64 beats, 5 fakeram7_128x64
+   fft-stage4   ``sbk_fft_sdf``     STAGE=4   32 beats, 5 fakeram7_128x64
+   fft-stage5   ``sbk_fft_sdf``     STAGE=5   16 beats, flip-flops
+   fft-stage6   ``sbk_fft_sdf``     STAGE=6   8 beats, flip-flops
+   fft-stage7   ``sbk_fft_sdf``     STAGE=7   4 beats, flip-flops
+   fft-stage8   ``sbk_fft_sdf``     STAGE=8   2 beats, flip-flops
+   fft-stage9   ``sbk_fft_sdf``     STAGE=9   1 beat, flip-flops
+   fft-stage10  ``sbk_fft_cross``   STAGE=10  Butterflies two lanes apart
+   fft-stage11  ``sbk_fft_cross``   STAGE=11  Butterflies one lane apart
+   fft-rotate0  ``sbk_fft_rotate``  SPAN=4096 Rotation after stage 0
+   fft-rotate2  ``sbk_fft_rotate``  SPAN=1024 Rotation after stage 2
+   fft-rotate4  ``sbk_fft_rotate``  SPAN=256  Rotation after stage 4
+   fft-rotate6  ``sbk_fft_rotate``  SPAN=64   Rotation after stage 6
+   fft-rotate8  ``sbk_fft_rotate``  SPAN=16   Rotation after stage 8
+   fft-rotate10 ``sbk_fft_rotate``  SPAN=4    Rotation after stage 10
+   fft-twiddle1 ``sbk_fft_twiddle`` SPAN=4096 Twiddle after stage 1
+   fft-twiddle3 ``sbk_fft_twiddle`` SPAN=1024 Twiddle after stage 3
+   fft-twiddle5 ``sbk_fft_twiddle`` SPAN=256  Twiddle after stage 5
+   fft-twiddle7 ``sbk_fft_twiddle`` SPAN=64   Twiddle after stage 7
+   fft-twiddle9 ``sbk_fft_twiddle`` SPAN=16   Twiddle after stage 9
+   fft-top      ``sbk_fft``         none      Input control, frame table and
+                                              output queue
+   ============ =================== ========= ================================
+
+A delay line of 144-bit beats that holds more than 4,096 bits is a
+single-port RAM of two beats a word, which the RAM wrapper maps onto the
+fakeram macros of the smallest footprint. The lines of stages 2 to 4 fill
+64, 32 and 16 of the 128 words of their macros. The whole FFT is also laid
+out at N = 16 (``SBK_LAYOUT_SMALL_FFT``, ``fft``), with two delay-line
+stages, two stages across the lanes, two rotations and one twiddle
+multiplier. That layout is kept because it is the only one in which the
+stages are joined, so the paths between stage modules are timed there.
+The testbench of the FFT runs at 16 points as well (``fft_small_s11``,
+``fft_small_reset_s12`` and ``fft_small_round_trip_s13``).
 
 The spectrum multiplier and the combiner have no size that brings them
 below 40,000 cells. N is already reduced, and the four lanes of the
@@ -635,10 +681,11 @@ parts by the layout names of section 5.1. ``xmul``, ``comb``,
 synthesized and laid out by their own targets, but ``pnr`` leaves them
 out. ``comb-stage2-rest`` is stage 2 synthesized with ``sbk_comb_square``
 and ``sbk_comb_float`` kept as black boxes, and ``pnr-eq-comb-stage2-rest``
-keeps them as black boxes in the reference as well. The report of
-a layout fails when a file, metric or report section that it reads is
-missing, when a net is left unrouted, and on any router DRC fault, antenna
-fault or negative slack. The files of each unit are written under
+keeps them as black boxes in the reference as well. ``fft-top`` keeps
+the four stage modules of the FFT as black boxes in the same way. The
+report of a layout fails when a file, metric or report section that it
+reads is missing, when a net is left unrouted, and on any router DRC
+fault, antenna fault or negative slack. The files of each unit are written under
 ``build/pnr/UNIT`` (``synth``, ``flow``, ``eq`` and ``summary.txt``).
 
 5.3 Results
@@ -680,6 +727,14 @@ combiner and the rest of stage 2 (section 5.5).
    rx-regs        32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all 41,727 0
    ax-regs        32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all 43,078 0
    fft            24,091   25,980   0      3,467    +246.6 +46.7  +532.2 +19.6  all 28,341 0
+   fft-stage0     6,239    7,239    9      4,157    +341.8 +45.0  +761.7 +14.5  all 7,816  0
+   fft-stage1     6,180    6,983    5      2,724    +321.2 +33.8  +750.5 +24.6  all 7,595  0
+   fft-stage5     10,120   10,956   0      1,471    +207.2 +48.9  +694.5 +22.5  all 11,223 0
+   fft-twiddle1   23,208   24,901   0      3,228    +305.1 +49.0  +785.9 +26.0  all 27,740 0
+   fft-twiddle3   20,622   22,156   0      2,956    +283.5 +34.2  +835.1 +25.9  all 25,139 0
+   fft-twiddle5   19,722   21,141   0      2,860    +281.4 +39.7  +841.3 +24.5  all 24,024 0
+   fft-twiddle7   18,928   20,427   0      2,753    +286.4 +39.8  +872.4 +26.9  all 23,210 0
+   fft-twiddle9   11,861   12,929   0      1,720    +296.0 +43.9  +895.8 +26.0  all 14,593 0
    xmul-feed      35,225   39,815   0      5,650    +263.8 +42.8  +469.9 +14.0  all 43,685 0
    xmul-spectrum  11,588   21,290   80     31,266   +48.7  +34.4  +656.6 +15.8  all 24,033 0
    xmul-code      11,195   16,039   20     9,186    +527.7 +56.6  +580.5 +31.3  all 16,767 0
@@ -733,6 +788,14 @@ within its budget of 3,000 s fails. The results are listed below.
    rx-regs        Equivalent   195 s        Any value (constant x in the RTL)
    ax-regs        Equivalent   140 s        Any value (constant x in the RTL)
    fft            Equivalent   211 s        Any value (constant x in the RTL)
+   fft-stage0     Equivalent   7 s          Any value (constant x in the RTL)
+   fft-stage1     Equivalent   11 s         Any value (constant x in the RTL)
+   fft-stage5     Equivalent   7 s          Any value (constant x in the RTL)
+   fft-twiddle1   Equivalent   50 s         Any value (constant x in the RTL)
+   fft-twiddle3   Equivalent   51 s         Any value (constant x in the RTL)
+   fft-twiddle5   Equivalent   53 s         Any value (constant x in the RTL)
+   fft-twiddle7   Equivalent   47 s         Any value (constant x in the RTL)
+   fft-twiddle9   Equivalent   33 s         Any value (constant x in the RTL)
    xmul-feed      Equivalent   60 s         Any value (constant x in the RTL)
    xmul-spectrum  Equivalent   107 s        Must agree (none found)
    xmul-code      Equivalent   258 s        Any value (constant x in the RTL)
