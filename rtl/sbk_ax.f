@@ -33,6 +33,7 @@ rtl/wipe/sbk_stream_fifo.sv
 rtl/wipe/sbk_wipe.sv
 rtl/wipe/sbk_wipe_setup.sv
 rtl/wipe/sbk_wipe_window.sv
+rtl/fft/sbk_fft_frames.sv
 rtl/fft/sbk_fft.sv
 rtl/fft/sbk_fft_cross.sv
 rtl/fft/sbk_fft_delay.sv

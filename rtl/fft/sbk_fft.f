@@ -5,4 +5,5 @@ rtl/fft/sbk_fft_sdf.sv
 rtl/fft/sbk_fft_cross.sv
 rtl/fft/sbk_fft_rotate.sv
 rtl/fft/sbk_fft_twiddle.sv
+rtl/fft/sbk_fft_frames.sv
 rtl/fft/sbk_fft.sv
