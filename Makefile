@@ -289,11 +289,10 @@ $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 # Every layout is one unit at the layout size, synthesized alone with its
 # interface ports flattened, then placed and routed by the OpenROAD flow
 # with pnr/config.mk and syn/sbk.sdc. The data path units are the same RTL
-# in both builds and are laid out once. The FFT is laid out by its stage
-# modules at N = 4,096, once for each set of parameters that sbk_fft gives
-# them, and its top with the stages as black boxes. It is also laid out
-# whole at 16 points, the only layout that times the paths between its
-# stages. The spectrum multiplier and the combiner have no size below
+# in both builds and are laid out once. The FFT is laid out by its modules
+# at N = 4,096, a stage module once for each set of parameters that sbk_fft
+# gives it. It is also laid out whole at 16 points, the only layout that
+# times the paths between its stages. The spectrum multiplier and the combiner have no size below
 # 40,000 cells, so their parts are laid out one by one, and stage 2 of the
 # combiner by one squaring lane and one float lane. Stage 1 and the rest of
 # stage 2 stay above 40,000 cells, so pnr leaves them and the whole units
@@ -307,7 +306,7 @@ FFT_LAYOUTS      := fft-stage0 fft-stage1 fft-stage2 fft-stage3 fft-stage4 \
                     fft-rotate0 fft-rotate2 fft-rotate4 fft-rotate6 fft-rotate8 \
                     fft-rotate10 \
                     fft-twiddle1 fft-twiddle3 fft-twiddle5 fft-twiddle7 fft-twiddle9 \
-                    fft-top
+                    fft-frames
 PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     rx-sched ax-sched rx-regs ax-regs \
                     fft $(FFT_LAYOUTS) \
@@ -340,8 +339,7 @@ ax-regs.top      := sbk_regs
 ax-regs.params   := RECEIVER=0
 
 # Stage modules of the FFT at N = 4,096
-fft-top.top         := sbk_fft
-fft-top.boxes       := sbk_fft_sdf sbk_fft_cross sbk_fft_rotate sbk_fft_twiddle
+fft-frames.top      := sbk_fft_frames
 fft-stage0.top      := sbk_fft_sdf
 fft-stage0.params   := STAGE=0
 fft-stage1.top      := sbk_fft_sdf
