@@ -490,8 +490,8 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
    ========= ======== ===================================================
    Unit      Cells    Laid out as
    ========= ======== ===================================================
-   u_fft     155,938  Each stage module and the top alone at the layout
-                      size, and the whole unit at N = 16 (``fft``)
+   u_fft     155,938  Each of its modules alone, at the layout size,
+                      and the whole unit at N = 16 (``fft``)
    u_xmul    60,226   Each of its seven parts alone, at the layout size
    u_comb    443,368  Six of its eight parts and one instance of each
                       lane module of stage 2, alone at the layout size
@@ -504,10 +504,11 @@ stage of each pair and a twiddle multiplier (``sbk_fft_twiddle``) the
 second stage of the first five pairs. Every instance has its own value of
 ``STAGE`` or ``SPAN``, so each module is laid out once for every value
 that ``sbk_fft`` gives it, 23 layouts in all. A rotation or twiddle
-layout is named by the stage that it follows. The top (``fft-top``) holds
-the input control, the frame table and the output queue, and is laid out
-with the four stage modules as black boxes. The FFT layouts at the layout
-size are listed below.
+layout is named by the stage that it follows. The frame table, the input
+control and the output queue form a module of their own
+(``sbk_fft_frames``), so ``sbk_fft`` holds only instances and the rest of
+the unit is laid out in ``fft-frames``. The FFT layouts at the layout size
+are listed below.
 
 .. table:: FFT layouts at N = 4,096
 
@@ -537,7 +538,7 @@ size are listed below.
    fft-twiddle5 ``sbk_fft_twiddle`` SPAN=256  Twiddle after stage 5
    fft-twiddle7 ``sbk_fft_twiddle`` SPAN=64   Twiddle after stage 7
    fft-twiddle9 ``sbk_fft_twiddle`` SPAN=16   Twiddle after stage 9
-   fft-top      ``sbk_fft``         none      Input control, frame table and
+   fft-frames   ``sbk_fft_frames``  none      Frame table, input control and
                                               output queue
    ============ =================== ========= ================================
 
@@ -681,9 +682,8 @@ parts by the layout names of section 5.1. ``xmul``, ``comb``,
 synthesized and laid out by their own targets, but ``pnr`` leaves them
 out. ``comb-stage2-rest`` is stage 2 synthesized with ``sbk_comb_square``
 and ``sbk_comb_float`` kept as black boxes, and ``pnr-eq-comb-stage2-rest``
-keeps them as black boxes in the reference as well. ``fft-top`` keeps
-the four stage modules of the FFT as black boxes in the same way. The
-report of a layout fails when a file, metric or report section that it
+keeps them as black boxes in the reference as well. The report of a
+layout fails when a file, metric or report section that it
 reads is missing, when a net is left unrouted, and on any router DRC
 fault, antenna fault or negative slack. The files of each unit are written under
 ``build/pnr/UNIT`` (``synth``, ``flow``, ``eq`` and ``summary.txt``).
@@ -707,10 +707,13 @@ ran later on two threads each and took about one minute each. The rows of
 the spectrum product was split over one more stage and the squaring lanes
 were sliced in 4-bit pieces, with synthesis aiming at 85 % of the period
 (section 3). Those three layouts took about three minutes each, three at
-a time on a lightly loaded machine. The other rows were synthesized with
-the earlier aim of 90 %. Every layout of section
-5.1 has been laid out, so both builds are covered but for stage 1 of the
-combiner and the rest of stage 2 (section 5.5).
+a time on a lightly loaded machine. The 24 FFT layouts at N = 4,096
+(``fft-stage0`` to ``fft-frames``) were synthesized at the aim of 85 %
+and laid out one or two at a time on two threads each, on a machine
+loaded well past its eight cores, and took one to three minutes each.
+The other rows were synthesized with the earlier aim of 90 %. Every
+layout of section 5.1 has been laid out, so both builds are covered but
+for stage 1 of the combiner and the rest of stage 2 (section 5.5).
 
 .. table:: Layouts at the layout size (``make pnr``)
 
@@ -729,12 +732,28 @@ combiner and the rest of stage 2 (section 5.5).
    fft            24,091   25,980   0      3,467    +246.6 +46.7  +532.2 +19.6  all 28,341 0
    fft-stage0     6,239    7,239    9      4,157    +341.8 +45.0  +761.7 +14.5  all 7,816  0
    fft-stage1     6,180    6,983    5      2,724    +321.2 +33.8  +750.5 +24.6  all 7,595  0
+   fft-stage2     6,182    7,074    5      2,741    +339.8 +39.4  +755.9 +16.1  all 7,674  0
+   fft-stage3     6,247    7,166    5      2,736    +342.9 +40.9  +759.8 +16.0  all 7,772  0
+   fft-stage4     6,164    6,951    5      2,715    +330.6 +50.2  +747.8 +17.9  all 7,554  0
    fft-stage5     10,120   10,956   0      1,471    +207.2 +48.9  +694.5 +22.5  all 11,223 0
+   fft-stage6     6,520    7,014    0      910      +242.9 +48.6  +709.6 +21.9  all 7,272  0
+   fft-stage7     4,604    4,996    0      629      +240.8 +44.6  +703.1 +24.0  all 5,287  0
+   fft-stage8     3,714    4,082    0      496      +273.1 +48.0  +715.1 +24.9  all 4,392  0
+   fft-stage9     3,205    3,549    0      420      +240.1 +42.0  +708.8 +32.9  all 3,846  0
+   fft-stage10    1,578    1,899    0      211      +262.0 +46.4  +713.7 +26.7  all 2,118  0
+   fft-stage11    1,576    1,900    0      210      +253.3 +46.9  +703.4 +33.3  all 2,113  0
+   fft-rotate0    1,152    1,487    0      166      +335.7 +30.4  +753.0 +31.8  all 1,646  0
+   fft-rotate2    1,122    1,459    0      165      +369.4 +31.2  +770.1 +31.4  all 1,618  0
+   fft-rotate4    1,119    1,461    0      164      +375.6 +35.2  +771.6 +31.5  all 1,620  0
+   fft-rotate6    1,098    1,442    0      162      +357.3 +30.9  +763.7 +31.1  all 1,601  0
+   fft-rotate8    1,101    1,440    0      160      +372.0 +33.5  +771.7 +31.3  all 1,599  0
+   fft-rotate10   582      908      0      108      +362.7 +27.9  +763.3 +31.2  all 1,067  0
    fft-twiddle1   23,208   24,901   0      3,228    +305.1 +49.0  +785.9 +26.0  all 27,740 0
    fft-twiddle3   20,622   22,156   0      2,956    +283.5 +34.2  +835.1 +25.9  all 25,139 0
    fft-twiddle5   19,722   21,141   0      2,860    +281.4 +39.7  +841.3 +24.5  all 24,024 0
    fft-twiddle7   18,928   20,427   0      2,753    +286.4 +39.8  +872.4 +26.9  all 23,210 0
    fft-twiddle9   11,861   12,929   0      1,720    +296.0 +43.9  +895.8 +26.0  all 14,593 0
+   fft-frames     2,810    3,718    0      489      +479.3 +22.0  +555.0 +24.2  all 4,085  0
    xmul-feed      35,225   39,815   0      5,650    +263.8 +42.8  +469.9 +14.0  all 43,685 0
    xmul-spectrum  11,588   21,290   80     31,266   +48.7  +34.4  +656.6 +15.8  all 24,033 0
    xmul-code      11,195   16,039   20     9,186    +527.7 +56.6  +580.5 +31.3  all 16,767 0
@@ -761,7 +780,9 @@ to spare at WC). Three units grow past 40,000 cells in layout (``peak``,
 ``rx-regs`` and ``ax-regs``) through buffers and repair, from fewer than
 40,000 in synthesis. The smallest setup slack is that of
 ``xmul-spectrum`` at WC, +48.7 ps, on a path from the input ``wr_data``
-to a register of the magnitude pipeline.
+to a register of the magnitude pipeline. Of the FFT layouts at N =
+4,096, the smallest setup slack is +207.2 ps (``fft-stage5`` at WC) and
+the smallest hold slack +14.5 ps (``fft-stage0`` at BC).
 
 5.4 Equivalence
 ---------------
@@ -790,12 +811,28 @@ within its budget of 3,000 s fails. The results are listed below.
    fft            Equivalent   211 s        Any value (constant x in the RTL)
    fft-stage0     Equivalent   7 s          Any value (constant x in the RTL)
    fft-stage1     Equivalent   11 s         Any value (constant x in the RTL)
+   fft-stage2     Equivalent   8 s          Any value (constant x in the RTL)
+   fft-stage3     Equivalent   7 s          Any value (constant x in the RTL)
+   fft-stage4     Equivalent   8 s          Any value (constant x in the RTL)
    fft-stage5     Equivalent   7 s          Any value (constant x in the RTL)
+   fft-stage6     Equivalent   7 s          Any value (constant x in the RTL)
+   fft-stage7     Equivalent   6 s          Any value (constant x in the RTL)
+   fft-stage8     Equivalent   6 s          Any value (constant x in the RTL)
+   fft-stage9     Equivalent   5 s          Any value (constant x in the RTL)
+   fft-stage10    Equivalent   6 s          Must agree (none found)
+   fft-stage11    Equivalent   4 s          Must agree (none found)
+   fft-rotate0    Equivalent   4 s          Must agree (none found)
+   fft-rotate2    Equivalent   4 s          Must agree (none found)
+   fft-rotate4    Equivalent   4 s          Must agree (none found)
+   fft-rotate6    Equivalent   4 s          Must agree (none found)
+   fft-rotate8    Equivalent   4 s          Must agree (none found)
+   fft-rotate10   Equivalent   3 s          Must agree (none found)
    fft-twiddle1   Equivalent   50 s         Any value (constant x in the RTL)
    fft-twiddle3   Equivalent   51 s         Any value (constant x in the RTL)
    fft-twiddle5   Equivalent   53 s         Any value (constant x in the RTL)
    fft-twiddle7   Equivalent   47 s         Any value (constant x in the RTL)
    fft-twiddle9   Equivalent   33 s         Any value (constant x in the RTL)
+   fft-frames     Equivalent   6 s          Any value (constant x in the RTL)
    xmul-feed      Equivalent   60 s         Any value (constant x in the RTL)
    xmul-spectrum  Equivalent   107 s        Must agree (none found)
    xmul-code      Equivalent   258 s        Any value (constant x in the RTL)
@@ -820,10 +857,14 @@ crossings between the clocks are covered by the constraints alone. The
 check fails as it should on three altered copies of routed netlists:
 ``ax-ingest`` with one AND gate changed to an OR gate, ``fft`` likewise
 against the 16-point RTL, and ``comb-square`` with one OR gate changed to
-an AND gate.
+an AND gate. It also fails on two copies of the routed ``fft-stage0``,
+one with an AND gate changed to an OR gate and one with two read data
+outputs of a fakeram macro swapped, so the macros compared at their pins
+are checked as well.
 
-The proofs of the sixteen later layouts ran on a machine loaded well past
-its eight cores, so their times are wall times under that load.
+The proofs of the sixteen later layouts and of the FFT layouts at N =
+4,096 ran on a machine loaded well past its eight cores, so their times
+are wall times under that load.
 
 5.5 Parts Not Laid Out
 ----------------------
