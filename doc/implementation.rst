@@ -711,6 +711,8 @@ a time on a lightly loaded machine. The 24 FFT layouts at N = 4,096
 (``fft-stage0`` to ``fft-frames``) were synthesized at the aim of 85 %
 and laid out one or two at a time on two threads each, on a machine
 loaded well past its eight cores, and took one to three minutes each.
+The row of ``fft`` was measured again in the same way after its frame
+table, input control and output queue became a module of their own.
 The other rows were synthesized with the earlier aim of 90 %. Every
 layout of section 5.1 has been laid out, so both builds are covered but
 for stage 1 of the combiner and the rest of stage 2 (section 5.5).
@@ -729,7 +731,7 @@ for stage 1 of the combiner and the rest of stage 2 (section 5.5).
    rx-ingest      7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all 14,520 0
    rx-regs        32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all 41,727 0
    ax-regs        32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all 43,078 0
-   fft            24,091   25,980   0      3,467    +246.6 +46.7  +532.2 +19.6  all 28,341 0
+   fft            24,249   26,003   0      3,484    +278.0 +44.1  +501.8 +17.7  all 28,211 0
    fft-stage0     6,239    7,239    9      4,157    +341.8 +45.0  +761.7 +14.5  all 7,816  0
    fft-stage1     6,180    6,983    5      2,724    +321.2 +33.8  +750.5 +24.6  all 7,595  0
    fft-stage2     6,182    7,074    5      2,741    +339.8 +39.4  +755.9 +16.1  all 7,674  0
@@ -808,7 +810,7 @@ within its budget of 3,000 s fails. The results are listed below.
    rx-ingest      Equivalent   28 s         Any value (constant x in the RTL)
    rx-regs        Equivalent   195 s        Any value (constant x in the RTL)
    ax-regs        Equivalent   140 s        Any value (constant x in the RTL)
-   fft            Equivalent   211 s        Any value (constant x in the RTL)
+   fft            Equivalent   38 s         Any value (constant x in the RTL)
    fft-stage0     Equivalent   7 s          Any value (constant x in the RTL)
    fft-stage1     Equivalent   11 s         Any value (constant x in the RTL)
    fft-stage2     Equivalent   8 s          Any value (constant x in the RTL)
