@@ -900,7 +900,9 @@ pnr-synth-comb-stage2-rest`` and ``make pnr-synth-comb-stage2``. The count
 of the rest leaves out its 128 black boxes. The units have not been
 assembled into a layout of a whole build, so the wires between units, and
 between the parts of ``u_xmul`` and ``u_comb``, are not timed. Each end of
-such a wire is timed against the port delays of section 2.1 alone.
+such a wire is timed against the port delays of section 2.1 alone. The
+same holds for the wires between the FFT modules at N = 4,096, which are
+timed together only in the 16-point layout.
 
 5.6 Netlist Simulation
 ----------------------
