@@ -324,18 +324,20 @@
 
   // Context 0 (weight 4) runs a four-bin dual job of two-block bins, so its
   // bin 3 is held speculatively when bin 1 is discarded. A priority job of
-  // context 1 is submitted at every cycle of a range around the calibration
-  // run's discard, which moves its kill of bin 3 up to the discard and then
-  // past it, where the discard's own kill has taken bin 3 and the priority
-  // job waits for the rerun. A kill just before the discard delays the
-  // discard by a few cycles, so the placement is not corrected against the
-  // discard that each run observes. All records must match the model.
+  // context 1 is submitted at every cycle, or every few cycles, of a range
+  // around the calibration run's discard, which moves its kill of bin 3 up
+  // to the discard and then past it, where the discard's own kill has taken
+  // bin 3 and the priority job waits for the rerun. A kill just before the
+  // discard delays the discard by a few cycles, so the placement is not
+  // corrected against the discard that each run observes. All records must
+  // match the model.
   task automatic test_kill_own_context();
     sbk_job          discarding;
     sbk_job          job;
     sbk_job          urgent;
     int              first_offset;
     int              last_offset;
+    int              step;
     int              closest;
     int              landing;
     int              after;
@@ -351,6 +353,7 @@
     if (!offload) $fatal(1, "kill_own_context runs in the offload build");
     if (!$value$plusargs("SBK_KILL_FIRST=%d", first_offset)) first_offset = -36;
     if (!$value$plusargs("SBK_KILL_LAST=%d", last_offset)) last_offset = 4;
+    if (!$value$plusargs("SBK_KILL_STEP=%d", step)) step = 1;
 
     env.axi.min_latency       = 200;
     env.axi.max_latency       = 200;
@@ -393,7 +396,7 @@
 
     closest = 1 << 30;
     after   = 0;
-    for (int d = first_offset; d <= last_offset; d++) begin
+    for (int d = first_offset; d <= last_offset; d += step) begin
       job    = replay_job($sformatf("own_%0d", d), discarding);
       urgent = short_job($sformatf("own_urgent_%0d", d), KILL_URGENT, 1, 1, 1'b1);
       env.write_descriptor(KILL_URGENT, urgent.cfg);

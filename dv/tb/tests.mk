@@ -140,7 +140,7 @@ $(eval $(call top_test,kill_offsets,ax,kill_offsets,93,SBK_LAYOUT_SIZE,+SBK_KILL
 $(eval $(call top_test,kill_offsets_mid,ax,kill_offsets,94,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=13 +SBK_KILL_LAST=24))
 $(eval $(call top_test,kill_offsets_wide,ax,kill_offsets,95,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=32 +SBK_KILL_LAST=112 +SBK_KILL_STEP=8))
 $(eval $(call top_test,kill_offsets_far,ax,kill_offsets,96,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=120 +SBK_KILL_LAST=200 +SBK_KILL_STEP=8))
-$(eval $(call top_test,kill_own_context,ax,kill_own_context,97,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,kill_own_context,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=3 +SBK_KILL_STEP=3))
 
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
@@ -209,4 +209,8 @@ $(eval $(call top_test,kill_offsets_sweep_4,ax,kill_offsets,105,SBK_LAYOUT_SIZE,
 $(eval $(call top_test,kill_offsets_sweep_5,ax,kill_offsets,106,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=125 +SBK_KILL_LAST=149))
 $(eval $(call top_test,kill_offsets_sweep_6,ax,kill_offsets,107,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=150 +SBK_KILL_LAST=174))
 $(eval $(call top_test,kill_offsets_sweep_7,ax,kill_offsets,108,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=175 +SBK_KILL_LAST=200))
+
+# Priority arrivals at every cycle from 36 before to 4 after a discard in the
+# discarding context
+$(eval $(call top_test,kill_own_context_sweep,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=4))
 endif
