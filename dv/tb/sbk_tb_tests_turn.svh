@@ -69,7 +69,7 @@
     for (int c = 0; c < active; c++) set_setup(c, weights[c], 1'b0);
 
     // three jobs queued per context, one more for each record
-    refill_bins  = 12;
+    if (!$value$plusargs("SBK_BINS=%d", refill_bins)) refill_bins = 12;
     refill_k     = 1;
     refill_pilot = 1'b1;
     for (int n = 0; n < 3; n++)
@@ -78,7 +78,7 @@
     for (int c = 0; c < active; c++) refill[c] = 1'b1;
     start_reader();
 
-    target = (active == 1) ? 13 * 8 : 13 * 16;
+    target = (refill_bins + 1) * ((active == 1) ? 8 : 16);
     began  = sbk_hub::core_cycle;
     while (sbk_hub::slots.size() < target) begin
       sched_cycles(1000);

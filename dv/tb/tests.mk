@@ -127,7 +127,7 @@ $(eval $(call top_test,counter_clear,rx,counter_clear,92,SBK_LAYOUT_SIZE))
 
 # Idle FFT cycles at job boundaries, one context and four at 4:2:1:1
 $(eval $(call top_test,boundary_idle_one,ax,boundary_idle_one,93,SBK_LAYOUT_SIZE))
-$(eval $(call top_test,boundary_idle_four,ax,boundary_idle_four,94,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,boundary_idle_four,ax,boundary_idle_four,94,SBK_LAYOUT_SIZE,+SBK_BINS=6))
 
 # A dual job from X in four states, every control output known after reset
 top_test_four_state = $(call sim_test_four_state,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),$(TOP_TB_MODEL),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4) +SBK_KNOWN_OUTPUTS $(6))
@@ -213,4 +213,8 @@ $(eval $(call top_test,kill_offsets_sweep_7,ax,kill_offsets,108,SBK_LAYOUT_SIZE,
 # Priority arrivals at every cycle from 36 before to 4 after a discard in the
 # discarding context
 $(eval $(call top_test,kill_own_context_sweep,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=4))
+
+# Idle cycles at job boundaries of 12-bin jobs over 208 slots, as measured
+# for the test plan
+$(eval $(call top_test,boundary_idle_four_full,ax,boundary_idle_four,94,SBK_LAYOUT_SIZE))
 endif
