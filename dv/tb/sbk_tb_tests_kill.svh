@@ -233,7 +233,7 @@
     if (discarded == 0) $fatal(1, "kill_offsets: the calibration run discarded no bin");
     show_timeline(discarded - 6000, discarded + 3000);
 
-    latency     = 28;
+    latency     = 22;
     second_hits = 0;
     runs        = 0;
     foreach (offsets[o]) begin

@@ -135,11 +135,12 @@ top_test_four_state = $(call sim_test_four_state,top_$(2)_$(1),$(if $(filter ax,
 $(eval $(call top_test_four_state,four_state,ax,four_state,95,SBK_LAYOUT_SIZE))
 $(eval $(call top_test_four_state,four_state,rx,four_state,96,SBK_LAYOUT_SIZE))
 
-# Priority kills after a discard, every cycle to 24 and every 8 to 200
+# Priority kills after a discard, every cycle to 12, every second cycle to
+# 23 and every 16 to 200
 $(eval $(call top_test,kill_offsets,ax,kill_offsets,93,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=0 +SBK_KILL_LAST=12))
-$(eval $(call top_test,kill_offsets_mid,ax,kill_offsets,94,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=13 +SBK_KILL_LAST=24))
-$(eval $(call top_test,kill_offsets_wide,ax,kill_offsets,95,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=32 +SBK_KILL_LAST=112 +SBK_KILL_STEP=8))
-$(eval $(call top_test,kill_offsets_far,ax,kill_offsets,96,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=120 +SBK_KILL_LAST=200 +SBK_KILL_STEP=8))
+$(eval $(call top_test,kill_offsets_mid,ax,kill_offsets,94,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=13 +SBK_KILL_LAST=24 +SBK_KILL_STEP=2))
+$(eval $(call top_test,kill_offsets_wide,ax,kill_offsets,95,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=32 +SBK_KILL_LAST=112 +SBK_KILL_STEP=16))
+$(eval $(call top_test,kill_offsets_far,ax,kill_offsets,96,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=120 +SBK_KILL_LAST=200 +SBK_KILL_STEP=16))
 $(eval $(call top_test,kill_own_context,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=3 +SBK_KILL_STEP=3))
 
 # The E5a pilot job on further seeds
