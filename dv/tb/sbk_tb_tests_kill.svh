@@ -34,16 +34,20 @@
                  sbk_hub::plane_headers[i].tag.noise ? "noise" : "bin", sbk_hub::plane_headers[i].tag.bin);
   endfunction
 
-  // Draws the interferer until the model retries the wanted bin alone, or
-  // retries nothing when no bin is wanted
-  function bit wanted_retries(sbk_job job, int wanted_bin);
-    int noise_retries;
-    bit retried[$];
+  // Model retries of the wanted bin alone, or of nothing when no bin is
+  // wanted
+  function bit retries_wanted(int noise_retries, bit retried[$], int wanted_bin);
     bit wanted;
-    void'(model_retries(job, noise_retries, retried));
     wanted = (noise_retries == 0);
     foreach (retried[b]) wanted &= (retried[b] == (b == wanted_bin));
     return wanted;
+  endfunction
+
+  function bit wanted_retries(sbk_job job, int wanted_bin);
+    int noise_retries;
+    bit retried[$];
+    void'(model_retries(job, noise_retries, retried));
+    return retries_wanted(noise_retries, retried, wanted_bin);
   endfunction
 
   // Dual L5 job whose bin end comes late after its last frame, because the
@@ -53,6 +57,7 @@
     sbk_signal  signal;
     sbk_job     job;
     real        step_hz;
+    int         retries;
     int         noise_retries;
     bit         retried[$];
 
@@ -66,9 +71,10 @@
       job = offload_job(tag, ctx, cfg, signal, 0, phase_in_window(cfg, 0), $urandom_range(199, 0));
       job.truth.valid  = 1'b0;
       job.expect_retry = 1'b1;
-      if (wanted_retries(job, wanted_bin)) return job;
+      retries = model_retries(job, noise_retries, retried);
+      if (retries_wanted(noise_retries, retried, wanted_bin)) return job;
       $display("[%0t] %s: interferer %0.2f at %0.0f Hz, model retries %0d", $time, tag, signal.cw_amplitude,
-               signal.cw_hz, model_retries(job, noise_retries, retried));
+               signal.cw_hz, retries);
     end
     $fatal(1, "%s: no interferer in 80 draws made the model retry bin %0d alone", tag, wanted_bin);
     return null;
@@ -96,8 +102,8 @@
       job = offload_job(tag, ctx, cfg, signal, 0, phase_in_window(cfg, 0), $urandom_range(99, 0));
       job.truth.valid  = 1'b0;
       job.expect_retry = (wanted_bin >= 0);
-      if (wanted_retries(job, wanted_bin)) return job;
       void'(model_retries(job, noise_retries, retried));
+      if (retries_wanted(noise_retries, retried, wanted_bin)) return job;
       $display("[%0t] %s: interferer %0.2f at %0.0f Hz, model retries noise %0d, bin %0d %0d", $time, tag,
                signal.cw_amplitude, signal.cw_hz, noise_retries, wanted_bin, retried[wanted_bin]);
     end
