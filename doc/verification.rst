@@ -435,9 +435,9 @@ software reads it from its result ring.
    * - RING_TAIL past the head or behind the tail, and RING_SIZE shrunk, while a job's last bin runs, the write completing before the job end and the record
      - top_ax_ring_tail_rewrite, top_rx_ring_tail_rewrite
    * - Priority kill of a speculative bin at every offset from 0 to 200 cycles after a discard, a second discard while the first rerun is in flight, records bit-exact
-     - top_ax_kill_offsets, _mid, _wide and _far (0 to 24 every cycle, 32 to 200 every 8), top_ax_kill_offsets_sweep_0 to _7 (acceptance, every cycle)
+     - top_ax_kill_offsets, _mid, _wide and _far (0 to 12 every cycle, 13 to 23 every second cycle, 32 to 200 every 16), top_ax_kill_offsets_sweep_0 to _7 (acceptance, every cycle)
    * - Priority arrival at every cycle around a discard in the discarding context, its kill landing up to the discard
-     - top_ax_kill_own_context
+     - top_ax_kill_own_context (every third cycle from 36 before the discard to 3 after), top_ax_kill_own_context_sweep (acceptance, every cycle to 4 after)
    * - Timeout behind a full ring, against an abort and while held
      - top_ax_timeout_cases
    * - Abort, timeout and read error before the noise pass commits, records word for word
@@ -445,7 +445,7 @@ software reads it from its result ring.
    * - Counter clear at every offset of a ring write, both builds
      - top_ax_counter_clear, top_rx_counter_clear
    * - Idle FFT cycles at job boundaries, one context and four at 4:2:1:1, records bit-exact
-     - top_ax_boundary_idle_one, top_ax_boundary_idle_four
+     - top_ax_boundary_idle_one, top_ax_boundary_idle_four (jobs of 6 bins), top_ax_boundary_idle_four_full (acceptance, jobs of 12 bins)
 
 Full-length jobs and the sweeps over seeds run outside CI in ``make
 acceptance``.
@@ -582,7 +582,11 @@ The cost of the scheduler's turn at a job boundary is measured on the
 FFT input and the slot interface, in the offload build at the layout size.
 The tests keep three pilot jobs of 12 bins at ``K = 1`` queued in each
 active context and submit a new one for every record read, so every
-context stays backlogged. A span starts in the cycle in which the
+context stays backlogged, and they run for as many slots as 8 jobs take
+with one context and 16 jobs with four. In CI, ``top_ax_boundary_idle_four``
+runs jobs of 6 bins over 112 slots, which still gives 16 boundaries, and
+``top_ax_boundary_idle_four_full`` runs the jobs of 12 bins over 208 slots
+in ``make acceptance``. A span starts in the cycle in which the
 sequencer takes a slot and ends at the first beat of the next slot's first
 forward frame at the FFT input. It is counted only when the next slot's
 job had been submitted before the span started. An idle cycle is a cycle
@@ -596,7 +600,9 @@ every record with the model. The run total counts the idle cycles from the
 first span to the end of the last.
 
 The figures below were measured by ``make test-top_ax_boundary_idle_one``
-and ``make test-top_ax_boundary_idle_four`` with each rule. "Held" is the
+and ``make test-top_ax_boundary_idle_four`` with each rule, when the
+latter ran the jobs of 12 bins that ``make SBK_ACCEPTANCE=1
+test-top_ax_boundary_idle_four_full`` now runs. "Held" is the
 earlier rule, in which the slot always waits for the turn's holder, and
 "early" is the rule of the interface specification, section 2.6. Every figure is in
 core cycles.
