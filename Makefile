@@ -41,12 +41,12 @@ timed             = TIMEFORMAT='%R %U %S'; { time { $(2) ; } ; } 2> $(1)
 # Test fragments
 # =============================================================================
 
-# Tests that run longest in both simulators, longest first. A parallel run
-# starts them first, so that none is left running alone at the end.
-LONG_TESTS       := top_ax_share_hold top_ax_retry_tag_reuse top_ax_kill_own_context \
-                    top_rx_slot_race top_ax_kill_offsets top_ax_kill_offsets_mid \
-                    top_ax_kill_offsets_wide top_ax_share top_ax_boundary_idle_four \
-                    top_ax_share_rotated top_ax_kill_offsets_far
+# Tests that run longest in both simulators. A parallel run starts them
+# first, so that none is left running alone at the end.
+LONG_TESTS       := top_ax_retry_tag_reuse top_ax_share_hold top_ax_share_rotated \
+                    top_ax_share top_ax_kill_offsets top_rx_slot_race \
+                    top_ax_kill_own_context top_rx_joined_capture top_ax_boundary_idle_four \
+                    top_ax_kill_offsets_far top_ax_kill_offsets_wide top_ax_kill_offsets_mid
 long_first        = $(filter $(1),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(1))
 
 include $(sort $(wildcard dv/*/tests.mk))
