@@ -34,16 +34,20 @@
                  sbk_hub::plane_headers[i].tag.noise ? "noise" : "bin", sbk_hub::plane_headers[i].tag.bin);
   endfunction
 
-  // Draws the interferer until the model retries the wanted bin alone, or
-  // retries nothing when no bin is wanted
-  function bit wanted_retries(sbk_job job, int wanted_bin);
-    int noise_retries;
-    bit retried[$];
+  // Model retries of the wanted bin alone, or of nothing when no bin is
+  // wanted
+  function bit retries_wanted(int noise_retries, bit retried[$], int wanted_bin);
     bit wanted;
-    void'(model_retries(job, noise_retries, retried));
     wanted = (noise_retries == 0);
     foreach (retried[b]) wanted &= (retried[b] == (b == wanted_bin));
     return wanted;
+  endfunction
+
+  function bit wanted_retries(sbk_job job, int wanted_bin);
+    int noise_retries;
+    bit retried[$];
+    void'(model_retries(job, noise_retries, retried));
+    return retries_wanted(noise_retries, retried, wanted_bin);
   endfunction
 
   // Dual L5 job whose bin end comes late after its last frame, because the
@@ -53,6 +57,7 @@
     sbk_signal  signal;
     sbk_job     job;
     real        step_hz;
+    int         retries;
     int         noise_retries;
     bit         retried[$];
 
@@ -66,9 +71,10 @@
       job = offload_job(tag, ctx, cfg, signal, 0, phase_in_window(cfg, 0), $urandom_range(199, 0));
       job.truth.valid  = 1'b0;
       job.expect_retry = 1'b1;
-      if (wanted_retries(job, wanted_bin)) return job;
+      retries = model_retries(job, noise_retries, retried);
+      if (retries_wanted(noise_retries, retried, wanted_bin)) return job;
       $display("[%0t] %s: interferer %0.2f at %0.0f Hz, model retries %0d", $time, tag, signal.cw_amplitude,
-               signal.cw_hz, model_retries(job, noise_retries, retried));
+               signal.cw_hz, retries);
     end
     $fatal(1, "%s: no interferer in 80 draws made the model retry bin %0d alone", tag, wanted_bin);
     return null;
@@ -96,8 +102,8 @@
       job = offload_job(tag, ctx, cfg, signal, 0, phase_in_window(cfg, 0), $urandom_range(99, 0));
       job.truth.valid  = 1'b0;
       job.expect_retry = (wanted_bin >= 0);
-      if (wanted_retries(job, wanted_bin)) return job;
       void'(model_retries(job, noise_retries, retried));
+      if (retries_wanted(noise_retries, retried, wanted_bin)) return job;
       $display("[%0t] %s: interferer %0.2f at %0.0f Hz, model retries noise %0d, bin %0d %0d", $time, tag,
                signal.cw_amplitude, signal.cw_hz, noise_retries, wanted_bin, retried[wanted_bin]);
     end
@@ -233,7 +239,7 @@
     if (discarded == 0) $fatal(1, "kill_offsets: the calibration run discarded no bin");
     show_timeline(discarded - 6000, discarded + 3000);
 
-    latency     = 28;
+    latency     = 22;
     second_hits = 0;
     runs        = 0;
     foreach (offsets[o]) begin
@@ -324,18 +330,20 @@
 
   // Context 0 (weight 4) runs a four-bin dual job of two-block bins, so its
   // bin 3 is held speculatively when bin 1 is discarded. A priority job of
-  // context 1 is submitted at every cycle of a range around the calibration
-  // run's discard, which moves its kill of bin 3 up to the discard and then
-  // past it, where the discard's own kill has taken bin 3 and the priority
-  // job waits for the rerun. A kill just before the discard delays the
-  // discard by a few cycles, so the placement is not corrected against the
-  // discard that each run observes. All records must match the model.
+  // context 1 is submitted at every cycle, or every few cycles, of a range
+  // around the calibration run's discard, which moves its kill of bin 3 up
+  // to the discard and then past it, where the discard's own kill has taken
+  // bin 3 and the priority job waits for the rerun. A kill just before the
+  // discard delays the discard by a few cycles, so the placement is not
+  // corrected against the discard that each run observes. All records must
+  // match the model.
   task automatic test_kill_own_context();
     sbk_job          discarding;
     sbk_job          job;
     sbk_job          urgent;
     int              first_offset;
     int              last_offset;
+    int              step;
     int              closest;
     int              landing;
     int              after;
@@ -351,6 +359,7 @@
     if (!offload) $fatal(1, "kill_own_context runs in the offload build");
     if (!$value$plusargs("SBK_KILL_FIRST=%d", first_offset)) first_offset = -36;
     if (!$value$plusargs("SBK_KILL_LAST=%d", last_offset)) last_offset = 4;
+    if (!$value$plusargs("SBK_KILL_STEP=%d", step)) step = 1;
 
     env.axi.min_latency       = 200;
     env.axi.max_latency       = 200;
@@ -393,7 +402,7 @@
 
     closest = 1 << 30;
     after   = 0;
-    for (int d = first_offset; d <= last_offset; d++) begin
+    for (int d = first_offset; d <= last_offset; d += step) begin
       job    = replay_job($sformatf("own_%0d", d), discarding);
       urgent = short_job($sformatf("own_urgent_%0d", d), KILL_URGENT, 1, 1, 1'b1);
       env.write_descriptor(KILL_URGENT, urgent.cfg);

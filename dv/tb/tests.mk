@@ -127,7 +127,7 @@ $(eval $(call top_test,counter_clear,rx,counter_clear,92,SBK_LAYOUT_SIZE))
 
 # Idle FFT cycles at job boundaries, one context and four at 4:2:1:1
 $(eval $(call top_test,boundary_idle_one,ax,boundary_idle_one,93,SBK_LAYOUT_SIZE))
-$(eval $(call top_test,boundary_idle_four,ax,boundary_idle_four,94,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,boundary_idle_four,ax,boundary_idle_four,94,SBK_LAYOUT_SIZE,+SBK_BINS=6))
 
 # A dual job from X in four states, every control output known after reset
 top_test_four_state = $(call sim_test_four_state,top_$(2)_$(1),$(if $(filter ax,$(2)),$(TOP_TB_AX_F),$(TOP_TB_RX_F)),tb,$(4),$(TOP_TB_MODEL),$(5),+SBK_TEST=$(3) +SBK_SEED=$(4) +SBK_KNOWN_OUTPUTS $(6))
@@ -135,12 +135,13 @@ top_test_four_state = $(call sim_test_four_state,top_$(2)_$(1),$(if $(filter ax,
 $(eval $(call top_test_four_state,four_state,ax,four_state,95,SBK_LAYOUT_SIZE))
 $(eval $(call top_test_four_state,four_state,rx,four_state,96,SBK_LAYOUT_SIZE))
 
-# Priority kills after a discard, every cycle to 24 and every 8 to 200
+# Priority kills after a discard, every cycle to 12, every second cycle to
+# 23 and every 16 to 200
 $(eval $(call top_test,kill_offsets,ax,kill_offsets,93,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=0 +SBK_KILL_LAST=12))
-$(eval $(call top_test,kill_offsets_mid,ax,kill_offsets,94,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=13 +SBK_KILL_LAST=24))
-$(eval $(call top_test,kill_offsets_wide,ax,kill_offsets,95,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=32 +SBK_KILL_LAST=112 +SBK_KILL_STEP=8))
-$(eval $(call top_test,kill_offsets_far,ax,kill_offsets,96,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=120 +SBK_KILL_LAST=200 +SBK_KILL_STEP=8))
-$(eval $(call top_test,kill_own_context,ax,kill_own_context,97,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,kill_offsets_mid,ax,kill_offsets,94,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=13 +SBK_KILL_LAST=24 +SBK_KILL_STEP=2))
+$(eval $(call top_test,kill_offsets_wide,ax,kill_offsets,95,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=32 +SBK_KILL_LAST=112 +SBK_KILL_STEP=16))
+$(eval $(call top_test,kill_offsets_far,ax,kill_offsets,96,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=120 +SBK_KILL_LAST=200 +SBK_KILL_STEP=16))
+$(eval $(call top_test,kill_own_context,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=3 +SBK_KILL_STEP=3))
 
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
@@ -209,4 +210,12 @@ $(eval $(call top_test,kill_offsets_sweep_4,ax,kill_offsets,105,SBK_LAYOUT_SIZE,
 $(eval $(call top_test,kill_offsets_sweep_5,ax,kill_offsets,106,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=125 +SBK_KILL_LAST=149))
 $(eval $(call top_test,kill_offsets_sweep_6,ax,kill_offsets,107,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=150 +SBK_KILL_LAST=174))
 $(eval $(call top_test,kill_offsets_sweep_7,ax,kill_offsets,108,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=175 +SBK_KILL_LAST=200))
+
+# Priority arrivals at every cycle from 36 before to 4 after a discard in the
+# discarding context
+$(eval $(call top_test,kill_own_context_sweep,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=4))
+
+# Idle cycles at job boundaries of 12-bin jobs over 208 slots, as measured
+# for the test plan
+$(eval $(call top_test,boundary_idle_four_full,ax,boundary_idle_four,94,SBK_LAYOUT_SIZE))
 endif
