@@ -12,7 +12,9 @@
 # formal/mutants/ID.eqy, or "waived: REASON". MUTANT_JOBS rows run at once.
 # A row listed in the open table with its reason still runs, an equivalence
 # run for at most MUTANT_OPEN_SECONDS, and is reported as a known issue when
-# it is not decided, so it does not fail the run.
+# it is not decided, so it does not fail the run. Any other equivalence run
+# stops after MUTANT_EQY_SECONDS and then fails, so that a proof which no
+# longer ends cannot hold up CI.
 
 set -euo pipefail
 
@@ -24,6 +26,7 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 waiver_limit=2
 open_table=${MUTANT_OPEN_TABLE:-dv/mutants/open.tsv}
 open_seconds=${MUTANT_OPEN_SECONDS:-600}
+eqy_seconds=${MUTANT_EQY_SECONDS:-3600}
 
 if [[ ! -f $table ]]; then
   echo "run_mutants: no table $table"
@@ -89,9 +92,9 @@ run_one() {
       return
       ;;
     eqy)
-      # An open row's proof is limited in time, every other one runs to its end
+      # An open row's proof has the short limit
       reason=$(open_reason "$id")
-      limit=0
+      limit=$eqy_seconds
       if [[ -n $reason ]]; then
         limit=$open_seconds
       fi
@@ -101,7 +104,7 @@ run_one() {
       elif [[ -n $reason ]]; then
         echo "open $reason" > "$work.outcome"
       else
-        echo "not-run equivalence not proved ($work/eqy.log)" > "$work.outcome"
+        echo "not-run equivalence not proved within $limit s ($work/eqy.log)" > "$work.outcome"
       fi
       return
       ;;
