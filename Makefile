@@ -161,9 +161,9 @@ $(MUTANT_OUTCOMES): $(MUTANT_DIR)/%.outcome: FORCE
 # the order of the list, so the coverage models come first and the short
 # jobs last. Every job runs even after a failure (-k), and then every
 # summary is printed before the exit status is decided.
-CI_JOBS          := $(COV_BUILD_TARGETS) \
+CI_JOBS          := $(COV_CI_BUILD_TARGETS) \
                     $(foreach id,$(MUTANT_LONG_IDS),$(MUTANT_DIR)/$(id).outcome) \
-                    $(COV_RUN_TARGETS) \
+                    $(COV_CI_RUN_TARGETS) \
                     $(MUTANT_OUTCOMES) \
                     $(TEST_RESULTS) \
                     $(FORMAL_RESULTS) \
@@ -177,11 +177,20 @@ ci-jobs: $(CI_JOBS)
 # jobs without a model therefore wait for the top-level models, or the
 # long top-level runs would be queued behind every test.
 ifeq ($(CI_HOLD),1)
-$(filter-out $(COV_BUILD_TARGETS) $(COV_RUN_TARGETS),$(CI_JOBS)): | $(COV_TOP_TARGETS)
+$(filter-out $(COV_BUILD_TARGETS) $(COV_RUN_TARGETS),$(CI_JOBS)): | $(filter $(COV_CI_BUILD_TARGETS),$(COV_TOP_TARGETS))
+endif
+
+# The coverage runs that a small machine leaves out are named at the start
+# and again before the coverage summary.
+ifneq ($(strip $(COV_CI_LEFT_OUT)),)
+CI_LEFT_OUT_NOTE := ci: $(words $(COV_CI_LEFT_OUT)) top-level coverage runs left out, because this \
+                    machine has $(NPROC) cores, fewer than the $(COV_CI_FULL_CORES) that every \
+                    coverage run needs within a landing (make coverage runs them): $(COV_CI_LEFT_OUT)
 endif
 
 ci:
 	@start=$$(date +%s); status=0; \
+	$(if $(CI_LEFT_OUT_NOTE),echo "$(CI_LEFT_OUT_NOTE)";) \
 	$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target CI_HOLD=1 ci-jobs || status=1; \
 	echo "ci: jobs took $$(( $$(date +%s) - start )) s"; \
 	echo "ci: tests"; \
@@ -189,7 +198,8 @@ ci:
 	echo "ci: proofs"; \
 	scripts/summarize_tests.sh $(BUILD_DIR) "$(FORMAL_TESTS)" "$(FORMAL_KNOWN_FAILING)" || status=1; \
 	echo "ci: coverage"; \
-	$(MAKE) --no-print-directory coverage-report || status=1; \
+	$(if $(CI_LEFT_OUT_NOTE),echo "$(CI_LEFT_OUT_NOTE)";) \
+	$(MAKE) --no-print-directory coverage-report COV_REPORT_RUNS="$(COV_CI_RUNS)" || status=1; \
 	echo "ci: mutants"; \
 	MUTANT_DIR=$(MUTANT_DIR) scripts/run_mutants.sh --summary || status=1; \
 	echo "ci: $$(( $$(date +%s) - start )) s, exit $$status"; \

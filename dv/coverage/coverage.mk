@@ -61,6 +61,46 @@ COV_BUILD_TARGETS  := $(foreach b,$(COV_BUILD_ORDER),$(COV_DIR)/$(b)/verilator/s
 COV_TOP_TARGETS    := $(foreach b,$(COV_TOP_BUILDS),$(COV_DIR)/$(b)/verilator/sim)
 COV_RUN_TARGETS    := $(foreach r,$(COV_RUN_ORDER),$(COV_DIR)/runs/$(r)/status)
 
+# =============================================================================
+# Coverage runs of make ci by machine size
+# =============================================================================
+
+# make ci runs every coverage run on a machine of COV_CI_FULL_CORES cores or
+# more. A smaller machine cannot end the full set within the 100 minutes of
+# a landing, so its make ci runs every unit testbench run and only the
+# top-level runs of COV_CI_TOP_RUNS, and checks the same targets on them.
+# make coverage always runs every run. Six cores, because the 27,000
+# processor seconds of make ci over five cores, plus its longest chain of a
+# top-level model and run, pass 100 minutes.
+COV_CI_FULL_CORES  := 6
+COV_CI_TOP_RUNS    := top_ax_dual_short top_ax_e5a_pilot top_ax_e5a_dual top_ax_l5_pilot_k20 \
+                      top_ax_e5a_data top_ax_exhaustive top_ax_full_space_short \
+                      top_ax_random_jobs top_ax_window_wrap top_ax_sec_boundary \
+                      top_ax_code_slip top_ax_overflow_retry top_ax_reset_midjob \
+                      top_ax_isolation_abort top_ax_abort_combiner top_ax_sched_abort \
+                      top_ax_interlock_window top_ax_interlock_full_space \
+                      top_ax_kill_header_cycle top_ax_priority top_ax_ring_full \
+                      top_ax_ring_wrap top_ax_sched_ring_full \
+                      top_rx_dual_short top_rx_reset_capture top_rx_capture_overlap \
+                      top_rx_joined_capture top_rx_regs_rings
+
+COV_TOP_RUNS       := $(foreach b,$(COV_TOP_BUILDS),$($(b).cov_runs))
+$(if $(filter-out $(COV_TOP_RUNS),$(COV_CI_TOP_RUNS)),\
+  $(error COV_CI_TOP_RUNS names no top-level coverage run: $(filter-out $(COV_TOP_RUNS),$(COV_CI_TOP_RUNS))))
+
+ifeq ($(shell test $(NPROC) -lt $(COV_CI_FULL_CORES) && echo small),small)
+COV_CI_RUNS        := $(filter-out $(filter-out $(COV_CI_TOP_RUNS),$(COV_TOP_RUNS)),$(COV_RUNS))
+else
+COV_CI_RUNS        := $(COV_RUNS)
+endif
+COV_CI_LEFT_OUT    := $(filter-out $(COV_CI_RUNS),$(COV_RUNS))
+COV_CI_BUILDS      := $(foreach b,$(COV_BUILD_ORDER),$(if $(filter $($(b).cov_runs),$(COV_CI_RUNS)),$(b)))
+COV_CI_BUILD_TARGETS := $(foreach b,$(COV_CI_BUILDS),$(COV_DIR)/$(b)/verilator/sim)
+COV_CI_RUN_TARGETS := $(foreach r,$(filter $(COV_CI_RUNS),$(COV_RUN_ORDER)),$(COV_DIR)/runs/$(r)/status)
+
+# Runs that the report merges and checks
+COV_REPORT_RUNS    ?= $(COV_RUNS)
+
 # Runs that fail under Verilator, each listed with its reason. Their data
 # is merged when the run left any.
 COV_KNOWN_FAILING := $(shell awk '$$1 == "failing" { print $$2 }' $(COV_EXCLUSIONS))
@@ -93,11 +133,12 @@ coverage-report:
 	@test -z "$(strip $(COV_UNLISTED))" || \
 	  { echo "COVERAGE FAIL tests without a coverage run: $(strip $(COV_UNLISTED))"; exit 1; }
 	@mkdir -p $(COV_DIR)
-	@cat $(foreach r,$(COV_RUNS),$(COV_DIR)/runs/$(r)/status) > /dev/null
-	@grep -H . $(foreach r,$(COV_RUNS),$(COV_DIR)/runs/$(r)/status) | sed 's|^$(COV_DIR)/runs/||; s|/status:|: |' \
+	@cat $(foreach r,$(COV_REPORT_RUNS),$(COV_DIR)/runs/$(r)/status) > /dev/null
+	@grep -H . $(foreach r,$(COV_REPORT_RUNS),$(COV_DIR)/runs/$(r)/status) | sed 's|^$(COV_DIR)/runs/||; s|/status:|: |' \
 	  > $(COV_DIR)/runs.txt
+	@echo "coverage: $(words $(COV_REPORT_RUNS)) of $(words $(COV_RUNS)) runs merged"
 	$(VERILATOR)_coverage --write $(COV_DIR)/merged.dat \
-	  $(foreach r,$(COV_RUNS),$(call cov_data,$(r)))
+	  $(foreach r,$(COV_REPORT_RUNS),$(call cov_data,$(r)))
 	$(VERILATOR)_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
 	$(LCOV) --quiet --extract $(COV_DIR)/merged.info 'rtl/*' -o $(COV_DIR)/rtl.info
 	$(LCOV) --quiet --remove $(COV_DIR)/rtl.info \
