@@ -116,24 +116,76 @@ were tried or examined.
    -O1                         ``top_rx_dual_short`` took 150 s of user
                                time against 137 s at -O1, and the receiver
                                model took 505 s of CPU to compile.
-   ``OPT_FAST=-Os``, the       Not adopted yet. Run side by side,
-   compiler's size setting     ``top_rx_dual_short`` took 104 s of user
-                               time against 116 s at -O1, and the receiver
-                               model took 405 s of CPU to compile. It has
-                               not been run over every coverage run.
+   ``OPT_FAST=-Os``, the       Not adopted. It costs 55 s more to compile
+   compiler's size setting     per top-level model and ran about 4 %
+                               faster than -O1 in the side-by-side runs
+                               below, a net gain within the scatter.
+   -O0 for every file          Not adopted. It saves 94 s of compile per
+                               top-level model, but ``top_ax_dual_short``
+                               ran about 7 times longer.
+   Two output files instead    Not adopted. It saves about 12 s of compile
+   of ``nproc``                per top-level model, but a model then
+                               compiles on two cores only. On a machine of
+                               two cores ``COV_GROUPS`` is 2 anyway.
+   ``--threads 2`` for the     Not adopted. The model took as long to
+   longest runs                compile, and ``top_ax_dual_short`` had used
+                               35 s of processor time, twice the whole run
+                               at one thread, when it was stopped unended.
    ``--x-assign fast``         Not tried. The unique X values are drawn
                                once at the start and only read in the
                                evaluation code.
    Toggle coverage off         Already off. Only line, branch and user
                                coverage are collected.
-   ``--threads`` for the       Not tried. Threads add CPU time, and the run
-   receiver runs               is limited by CPU time, not by its longest
-                               job.
    Three run options of the    No gain. ``top_ax_dual_short`` took 31 to
    simulator of record         40 s with each against 31 s without.
-   Shared compile in the       Not needed. A top-level compile takes about
-   simulator                   6 s of a test's 20 to 290 s.
+   Shared compile in the       Not adopted. The simulator wrote nothing into
+   simulator                   its ``--cache`` folder (every scratch file
+                               went to a temporary folder that it removed),
+                               so there is nothing to share. Compiling the
+                               offload testbench alone (``--lint-only``)
+                               took 2.2 s of user time.
+   Shorter mutant checks       Adopted for O05 and C16 (section 6.5), about
+                               610 s of processor time less.
+   Fewer coverage runs on a    Adopted (section 8.1). Below six cores
+   small machine               ``make ci`` runs every unit testbench run
+                               and the top-level runs of
+                               ``COV_CI_TOP_RUNS`` only.
    =========================== ============================================
+
+The compiler settings were measured on the offload top-level model
+(``tb_ax-layout``). It was written once per output layout by Verilator
+(24 s of processor time each), and the copies were compiled side by side
+by ``make -j2``, five at once, at a load average of 40 to 60, then run at
+the same load. The figures are user and system seconds, given in the
+following table.
+
+.. table:: Offload coverage model by compiler setting
+
+   ============================================ ========= ===================== =====================
+   Setting                                      Compile   ``top_ax_dual_short`` ``top_ax_share_hold``
+   ============================================ ========= ===================== =====================
+   -O1 (``OPT_FAST=-O1``, ``OPT_SLOW=-O0``,      275 s     16.7 s                196 s
+   ``OPT_GLOBAL=-O1``), 8 files, as adopted
+   ``OPT_FAST=-Os``                             330 s     16.1 s                189 s
+   -O0 everywhere                               181 s     113.1 s               not run
+   -O1, 2 files                                 263 s     not run, same code    not run
+   -O1, ``--threads 2``                         271 s     stopped after 35 s    not run
+   ============================================ ========= ===================== =====================
+
+The ``top_ax_share_hold`` figures are the processor time at which each run
+had reached the same point of its log (line 69), where both were stopped.
+At the measured difference of about 4 % on the runs, ``-Os`` would save
+about 500 s of the 12,600 s of coverage runs and cost about 330 s more to
+compile the 11 models. That net gain is within the scatter of runs on a
+loaded machine, so -O1 is kept.
+
+On two cores, with the measured 27,000 processor seconds, ``make ci``
+would take at least 225 minutes. The full set of coverage runs therefore
+needs at least six cores to end within the 100 minutes of a landing
+(27,000 s over six cores is 75 minutes, plus the longest chain of a
+top-level model and its longest run), and a smaller machine runs the part
+of the coverage runs described in section 8.1. The per-landing lint,
+elaboration, tests, proofs and mutant rows always run in full.
 
 ``make ci`` has not yet been timed on an idle machine. One run of
 ``.ci/run`` in a clean clone, made before the wait for the top-level
@@ -688,9 +740,18 @@ drawn. ``scripts/run_mutants.sh`` applies each mutant to a copy of the tree
 under ``build/mutants``, compiles its test first and then runs it. A
 compile failure is reported as a build error, never as a kill, and a
 wall-clock time-out decides nothing, while a failure of a testbench's cycle
-watchdog is a kill. ``make mutants`` runs every row, four at a time, and
-fails on a survivor, a build error, an undecided row or more than two
-waivers.
+watchdog is a kill. ``make mutants`` runs every row, ``nproc`` at a time,
+and fails on a survivor, a build error, an undecided row or more than two
+waivers. An equivalence row of ``dv/mutants/open.tsv`` stops after
+``MUTANT_OPEN_SECONDS`` (600 s) and is reported as undecided. Any other
+equivalence row stops after ``MUTANT_EQY_SECONDS`` (3,600 s) and then
+fails, so that a proof which no longer ends is reported instead of holding
+up CI.
+
+Each row runs only its own check, and the check is the shortest existing
+test that kills the row. A shorter test replaces a row's check only after
+the row was run against it with ``scripts/run_mutants.sh --row ID`` and
+was killed (section 6.5).
 
 6.1 Rows that left the table
 ----------------------------
@@ -832,6 +893,64 @@ proves that partition in 2 s. With both, ``formal/mutants/eqy_mutant.sh
 C22`` proved C22 equivalent in 37 minutes of wall time and 19 minutes of
 CPU time, with three jobs on a loaded machine, and the CI run of section
 6.3 proved it again. C22 has left ``dv/mutants/open.tsv``.
+
+6.5 Checks by run time
+----------------------
+
+A row that is killed late costs as much as its test runs to the kill. The
+rows whose test ends only on a record watchdog of 20 million core cycles
+were run against shorter existing tests with a lower watchdog, each in a
+copy with ``scripts/run_mutants.sh --row ID``. The checks that changed are
+given in the following table, with the processor time of the row (user
+and system seconds of the whole row, copy and compile included).
+
+.. table:: Rows moved to a shorter check
+
+   ===== ============================== ============================== =====================
+   Row   Former check                   Check                          Processor time
+   ===== ============================== ============================== =====================
+   O05   ``top_ax_dual_short``, killed  ``top_ax_end_behind_record``,  174 s to 36 s
+         by the record watchdog at 20   killed by its record watchdog
+         million cycles                 at 1 million cycles
+   C16   ``top_rx_isolation_abort``,    ``top_ax_retry_tag_reuse``,    about 540 s to 70 s
+         killed by the cycle watchdog   killed by its record watchdog
+         with five jobs outstanding     at 2 million cycles
+   ===== ============================== ============================== =====================
+
+The former time of C16 is the wall time of the row at light load (section
+1.1), because the profiled run had not reached it. The other candidates
+that were run are listed below. A test that survived a row is not its
+check, and a run that reached the wall-clock limit under load decided
+nothing.
+
+.. table:: Candidates that were not taken
+
+   ===== ================================ =========================================
+   Row   Test                             Outcome
+   ===== ================================ =========================================
+   C16   ``top_ax_sched_abort``           Survived
+   C16   ``top_ax_isolation_abort``       Survived
+   C16   ``top_ax_abort_combiner``        Survived
+   C16   ``top_ax_kill_header_cycle``     Wall-clock limit after 72 s of processor
+                                          time, still running
+   C16   ``top_rx_sched_isolation``       Wall-clock limit after 75 s of processor
+                                          time, still running
+   C20   ``top_ax_sched_partition``       Survived
+   C21   ``top_ax_submit_refusals``       Survived
+   C21   ``top_ax_snapshot_length``       Reported the fault in its first jobs,
+                                          then waited and had not ended after
+                                          393 s of processor time
+   C23   ``top_ax_sched_abort``           Survived
+   ===== ================================ =========================================
+
+C21 stays with ``top_ax_sched_mix``, which runs to its record watchdog
+under the fault. In the loaded profile the row reached the 600 s
+wall-clock limit of its test after 240 s of processor time, which fails
+``make mutants``. ``top_ax_snapshot_length`` reports the fault within its
+first jobs but then also waits for its watchdog. Every other simulation row
+was killed within 90 s of processor time in the profile and was not
+examined. The receiver rows C02, O19 and O21 and the equivalence rows had
+not run in the profile when these checks were chosen.
 
 7. Formal Proofs
 ================
@@ -1193,6 +1312,16 @@ load averages given, so CPU time is the better guide.
 On a clean clone with little other work the 148 runs took 12,633 s in
 all, so the target needs at least 26 minutes of 8 cores for its runs
 alone. Optimisation levels are compared in section 1.1.
+
+``make ci`` on a machine with fewer cores than ``COV_CI_FULL_CORES`` (6)
+runs every unit testbench run but only the top-level runs named in
+``COV_CI_TOP_RUNS``, both set in ``dv/coverage/coverage.mk``. It names the
+runs that it leaves out, and the reason, at its start and again before the
+coverage summary. The report then merges only the runs that were made and
+checks them against the same targets, so the run fails when the lines or
+branches of ``rtl/`` fall below 90 % or a cover point is not hit. A model
+none of whose runs is made is not built. ``make coverage`` always runs
+every run and stays the release figure of section 8.4.
 
 8.2 Exclusions
 --------------
