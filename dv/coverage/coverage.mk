@@ -80,9 +80,9 @@ COV_CI_TOP_RUNS    := top_ax_dual_short top_ax_e5a_pilot top_ax_e5a_dual top_ax_
                       top_ax_isolation_abort top_ax_abort_combiner top_ax_sched_abort \
                       top_ax_interlock_window top_ax_interlock_full_space \
                       top_ax_kill_header_cycle top_ax_priority top_ax_ring_full \
-                      top_ax_ring_wrap top_ax_sched_ring_full \
+                      top_ax_ring_wrap top_ax_sched_ring_full top_ax_sched_mix \
                       top_rx_dual_short top_rx_reset_capture top_rx_capture_overlap \
-                      top_rx_joined_capture top_rx_regs_rings
+                      top_rx_regs_rings
 
 COV_TOP_RUNS       := $(foreach b,$(COV_TOP_BUILDS),$($(b).cov_runs))
 $(if $(filter-out $(COV_TOP_RUNS),$(COV_CI_TOP_RUNS)),\
