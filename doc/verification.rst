@@ -1323,6 +1323,28 @@ branches of ``rtl/`` fall below 90 % or a cover point is not hit. A model
 none of whose runs is made is not built. ``make coverage`` always runs
 every run and stays the release figure of section 8.4.
 
+The 28 top-level runs of the list were chosen by processor time among the
+runs that reach the cover points. Their data, merged by ``make
+coverage-report`` with the 38 unit testbench runs of the same revision,
+gave the figures in the following table. The top-level runs were made on
+the same models outside ``make ci``, at a load average of about 50, where
+they took 1,266 s of processor time. ``top_rx_joined_capture`` was tried
+for the list and left out, because it had used 439 s without ending and
+the figures met every target without it. ``make ci`` has not yet been run
+on a machine of fewer than six cores.
+
+.. table:: Coverage of the small-machine runs
+
+   =============================== ================== ===========
+   Figure                          Measured           Target
+   =============================== ================== ===========
+   Lines of ``rtl/``               98.7 % (4,247 of   90 %
+                                   4,305)
+   Branches of ``rtl/``            95.4 % (13,140 of  90 %
+                                   13,767)
+   Cover points                    40 of 40 hit       every one
+   =============================== ================== ===========
+
 8.2 Exclusions
 --------------
 
