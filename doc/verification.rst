@@ -37,7 +37,8 @@ also be run alone.
    formal   Every formal proof, in parallel (section 7)
    coverage Every simulation test again under Verilator, with line, branch
             and cover-point coverage of ``rtl/`` against its targets
-            (section 8)
+            (section 8), or on fewer than six cores the part of the runs
+            given in section 8.1
    mutants  Every row of the mutant table against its check (section 6)
    ======== ==================================================================
 
