@@ -111,6 +111,8 @@ class sbk_test_runner;
       "priority_queued": test_priority_queued();
       "priority_queued_start": test_priority_queued(1'b1);
       "priority_two":    test_priority_two();
+      "priority_three":  test_priority_three();
+      "priority_hold_idle": test_priority_hold_idle();
       "priority_ring_full": test_priority_ring_full();
       "priority_early_turn": test_priority_early_turn();
       "isolation_abort": test_isolation("abort");
@@ -1734,6 +1736,7 @@ class sbk_test_runner;
 `include "sbk_tb_tests_review.svh"
 `include "sbk_tb_tests_turn.svh"
 `include "sbk_tb_tests_kill.svh"
+`include "sbk_tb_tests_prio.svh"
 
   // ===========================================================================
   // Single-channel, exhaustive and full-code-space tests

@@ -113,22 +113,26 @@
   // issued again later
   function int kept_slots_between(int ctx, longint unsigned from_cycle, longint unsigned to_cycle);
     int count;
-    bit again;
     count = 0;
     foreach (sbk_hub::slots[i]) begin
       if (sbk_hub::slots[i].cycle <= from_cycle || sbk_hub::slots[i].cycle >= to_cycle
           || sbk_hub::slots[i].tag.ctx == 2'(ctx))
         continue;
-      // A rerun keeps the job, bin and noise flag and may take a new number
-      again = 1'b0;
-      for (int j = i + 1; j < sbk_hub::slots.size(); j++)
-        again |= (sbk_hub::slots[j].tag.ctx == sbk_hub::slots[i].tag.ctx &&
-                  sbk_hub::slots[j].tag.job == sbk_hub::slots[i].tag.job &&
-                  sbk_hub::slots[j].tag.bin == sbk_hub::slots[i].tag.bin &&
-                  sbk_hub::slots[j].tag.noise == sbk_hub::slots[i].tag.noise);
-      count += !again;
+      count += !slot_run_again(i);
     end
     return count;
+  endfunction
+
+  // A later slot of the log repeats this one. A rerun keeps the job, bin and
+  // noise flag and may take a new number.
+  function bit slot_run_again(int i);
+    for (int j = i + 1; j < sbk_hub::slots.size(); j++)
+      if (sbk_hub::slots[j].tag.ctx == sbk_hub::slots[i].tag.ctx &&
+          sbk_hub::slots[j].tag.job == sbk_hub::slots[i].tag.job &&
+          sbk_hub::slots[j].tag.bin == sbk_hub::slots[i].tag.bin &&
+          sbk_hub::slots[j].tag.noise == sbk_hub::slots[i].tag.noise)
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   function longint unsigned first_slot_cycle(int ctx, int job);

@@ -83,6 +83,8 @@ $(eval $(call top_test,priority_queued_start,ax,priority_queued_start,98,SBK_LAY
 $(eval $(call top_test,priority_two,ax,priority_two,102,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,priority_ring_error,ax,priority_ring_error,103,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,priority_ring_full,ax,priority_ring_full,104,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_three,ax,priority_three,141,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_hold_idle,ax,priority_hold_idle,142,SBK_LAYOUT_SIZE))
 
 # A priority job queued behind its context's last bin starts about 2.7 slots
 # after submission (8,418 to 8,426 cycles against 3,081-cycle bins), because

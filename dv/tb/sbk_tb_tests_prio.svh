@@ -1,0 +1,358 @@
+// =============================================================================
+// sbk_tb_tests_prio.svh : several priority contexts and held boundaries
+// =============================================================================
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Slots of one context between two cycles that were not killed and run again
+  function int kept_slots_of(int ctx, longint unsigned from_cycle, longint unsigned to_cycle);
+    int count;
+    count = 0;
+    foreach (sbk_hub::slots[i])
+      if (sbk_hub::slots[i].cycle > from_cycle && sbk_hub::slots[i].cycle < to_cycle
+          && sbk_hub::slots[i].tag.ctx == 2'(ctx) && !slot_run_again(i))
+        count++;
+    return count;
+  endfunction
+
+  // Waits until a job has taken the slot of its last bin
+  task automatic wait_last_bin(sbk_job job, longint unsigned limit);
+    longint unsigned began;
+    int              last;
+    began = sbk_hub::core_cycle;
+    forever begin
+      last = last_slot_index(job.ctx, job.number);
+      if (last >= 0 && !sbk_hub::slots[last].tag.noise
+          && int'(sbk_hub::slots[last].tag.bin) == int'(job.cfg.bin_count) - 1)
+        break;
+      @(posedge env.sys.core_clk);
+      if (sbk_hub::core_cycle - began > limit)
+        $fatal(1, "%s: ctx %0d job %0d never took its last bin", name, job.ctx, job.number);
+    end
+  endtask
+
+  // Cycle of a job's last commit on job_bus
+  function longint unsigned last_commit_cycle(sbk_job job);
+    longint unsigned cycle;
+    cycle = 0;
+    foreach (sbk_hub::bin_events[i])
+      if (sbk_hub::bin_events[i].tag.ctx == 2'(job.ctx) && sbk_hub::bin_events[i].tag.job == 8'(job.number)
+          && sbk_hub::bin_events[i].commit && sbk_hub::bin_events[i].cycle > cycle)
+        cycle = sbk_hub::bin_events[i].cycle;
+    return cycle;
+  endfunction
+
+  task automatic wait_matched(sbk_job jobs[$], longint unsigned limit, string what);
+    longint unsigned began;
+    bit              all;
+    began = sbk_hub::core_cycle;
+    do begin
+      @(posedge env.sys.core_clk);
+      all = 1'b1;
+      foreach (jobs[j]) all &= jobs[j].matched;
+      if (sbk_hub::core_cycle - began > limit) $fatal(1, "%s: the records of %s never matched", name, what);
+    end while (!all);
+  endtask
+
+  // ===========================================================================
+  // Three priority contexts within one slot
+  // ===========================================================================
+
+  // Three priority contexts submit a two-bin job each within one slot, while
+  // the fourth context is backlogged. The first priority job to start must
+  // take its noise pass within one slot of the first submission, and every
+  // later one at the slot boundary that follows the start before it, or its
+  // own submission when that is later. A slot taken between the two must
+  // have been killed and run again, and at most one may be taken. One slot
+  // in cycles is the gap between two bins of one job of the same
+  // configuration. The first submission falls in a bin of the backlogged
+  // context, right after the sequencer takes its next bin speculatively.
+  // The priority contexts then take slots in turn, and no slot of the
+  // backlogged context is kept until the last priority bin is taken.
+  task automatic test_priority_three();
+    localparam int ROUNDS = 4;
+    localparam int BINS   = 2;
+    int              normal;
+    int              urgent[3];
+    int              order[3];
+    int              held;
+    int              previous;
+    int              last_index;
+    int              first_done;
+    int              late;
+    int              between;
+    int              kept;
+    int              spacing[2];
+    sbk_job          first_normal;
+    sbk_job          jobs[3];
+    sbk_job          round_jobs[$];
+    longint unsigned slot_time;
+    longint unsigned setup[3];
+    longint unsigned started[3];
+    longint unsigned reference;
+    longint unsigned finished;
+    int              seen;
+
+    if (!offload) $fatal(1, "priority_three runs in the offload build");
+    load_l5();
+    normal = $urandom_range(CTX - 1, 0);
+    held   = 0;
+    for (int c = 0; c < CTX; c++) begin
+      if (c == normal) continue;
+      urgent[held] = c;
+      held++;
+    end
+    urgent.shuffle();
+    set_setup(normal, $urandom_range(4, 2), 1'b0);
+    foreach (urgent[u]) set_setup(urgent[u], 1, 1'b1);
+
+    // the normal context stays backlogged
+    refill_bins  = 4;
+    refill_k     = 2;
+    refill_pilot = 1'b1;
+    first_normal = short_job($sformatf("priority_three_c%0d_0", normal), normal, refill_bins, refill_k, refill_pilot);
+    submit_counted(first_normal);
+    submit_counted(short_job($sformatf("priority_three_c%0d_1", normal), normal, refill_bins, refill_k, refill_pilot));
+    refill[normal] = 1'b1;
+    start_reader();
+
+    // one slot of the same configuration
+    wait_last_bin(first_normal, 2000000);
+    slot_time = first_slot_cycle_of_bin(normal, first_normal.number, 1)
+              - first_slot_cycle_of_bin(normal, first_normal.number, 0);
+    $display("[%0t] priority_three: ctx %0d backlogged, priority ctx %0d %0d %0d submitting in that order, one slot %0d cycles",
+             $time, normal, urgent[0], urgent[1], urgent[2], slot_time);
+
+    late = 0;
+    for (int r = 0; r < ROUNDS; r++) begin
+      foreach (jobs[u]) begin
+        jobs[u] = short_job($sformatf("priority_three_urgent_%0d_%0d", r, u), urgent[u], BINS, 2, 1'b1);
+        env.write_descriptor(urgent[u], jobs[u].cfg);
+      end
+
+      // a speculative bin of the normal context, and in odd rounds up to
+      // half a slot more
+      seen = sbk_hub::slots.size();
+      while (!(sbk_hub::slots.size() > seen && speculative_now() && sbk_hub::slots[$].tag.ctx == 2'(normal)))
+        @(posedge env.sys.core_clk);
+      if (r % 2 == 1) sched_cycles($urandom_range(int'(slot_time) / 2, 1));
+
+      // back to back in round 0, spread over one slot otherwise
+      spacing[0] = (r == 0) ? 0 : $urandom_range(int'(slot_time) / 2 - 40, 0);
+      spacing[1] = (r == 0) ? 0 : $urandom_range(int'(slot_time) / 2 - 40, 0);
+      foreach (jobs[u]) begin
+        if (u > 0) sched_cycles(spacing[u-1]);
+        submit_staged(jobs[u], setup[u]);
+      end
+      foreach (jobs[u]) wait_first_slot(urgent[u], jobs[u].number, 2000000, started[u]);
+      foreach (jobs[u]) wait_last_bin(jobs[u], 2000000);
+
+      // start order
+      order = '{0, 1, 2};
+      order.sort() with (started[item]);
+      $display("[%0t] priority_three: round %0d, submissions at +0 +%0d +%0d, starts in the order ctx %0d %0d %0d",
+               $time, r, setup[1] - setup[0], setup[2] - setup[0], urgent[order[0]], urgent[order[1]],
+               urgent[order[2]]);
+      foreach (order[k]) begin
+        int u;
+        u = order[k];
+        reference = (k == 0) ? setup[0] : (started[order[k-1]] > setup[u]) ? started[order[k-1]] : setup[u];
+        between   = 0;
+        kept      = 0;
+        foreach (sbk_hub::slots[i])
+          if (sbk_hub::slots[i].cycle > reference && sbk_hub::slots[i].cycle < started[u]) begin
+            between++;
+            kept += !slot_run_again(i);
+          end
+        $display("[%0t] priority_three: round %0d, ctx %0d job %0d first slot %0d cycles after its submission and %0d after %s, %0d slots between, %0d kept, one slot %0d",
+                 $time, r, urgent[u], jobs[u].number, started[u] - setup[u], started[u] - reference,
+                 (k == 0) ? "the first submission" : "the previous start or its own submission", between, kept,
+                 slot_time);
+        if (!sbk_hub::slots[first_slot_index(urgent[u], jobs[u].number)].tag.noise)
+          `SBK_ERROR(("priority_three: ctx %0d job %0d began with a bin, not its noise pass", urgent[u],
+                      jobs[u].number));
+        if (between > 1 || kept != 0 || (k == 0 && started[u] - reference > slot_time)) begin
+          `SBK_ERROR(("priority_three: round %0d, ctx %0d job %0d started %0d cycles after %s with %0d slots between, %0d of them kept, one slot is %0d",
+                      r, urgent[u], jobs[u].number, started[u] - reference,
+                      (k == 0) ? "the first submission" : "the previous start or its own submission", between, kept,
+                      slot_time));
+          show_slots(reference, started[u]);
+          late++;
+        end
+      end
+
+      // priority contexts in turn until the first of them takes its last bin
+      first_done = sbk_hub::slots.size();
+      foreach (jobs[u])
+        if (last_slot_index(urgent[u], jobs[u].number) < first_done)
+          first_done = last_slot_index(urgent[u], jobs[u].number);
+      previous = -1;
+      for (int i = first_slot_index(urgent[order[0]], jobs[order[0]].number); i <= first_done; i++) begin
+        if (sbk_hub::slots[i].tag.ctx == 2'(normal)) continue;
+        if (previous >= 0 && sbk_hub::slots[i].tag.ctx == sbk_hub::slots[previous].tag.ctx
+            && sbk_hub::slots[i].cycle > started[order[2]]) begin
+          `SBK_ERROR(("priority_three: round %0d, ctx %0d took two priority slots in a row at cycle %0d while the others had bins left",
+                      r, sbk_hub::slots[i].tag.ctx, sbk_hub::slots[i].cycle));
+          show_slots(sbk_hub::slots[previous].cycle, sbk_hub::slots[i].cycle);
+        end
+        previous = i;
+      end
+
+      // no kept slot of the normal context while priority work was left
+      last_index = 0;
+      foreach (jobs[u])
+        if (last_slot_index(urgent[u], jobs[u].number) > last_index) last_index = last_slot_index(urgent[u], jobs[u].number);
+      finished = sbk_hub::slots[last_index].cycle;
+      if (kept_slots_of(normal, setup[0], finished) != 0) begin
+        `SBK_ERROR(("priority_three: round %0d, %0d slots of ctx %0d kept between the first priority submission and the last priority bin",
+                    r, kept_slots_of(normal, setup[0], finished), normal));
+        show_slots(setup[0], finished);
+      end
+
+      // every priority record before the next round
+      round_jobs.delete();
+      foreach (jobs[u]) round_jobs.push_back(jobs[u]);
+      wait_matched(round_jobs, 2000000, "the priority jobs");
+      checks++;
+    end
+    $display("[%0t] priority_three: %0d of %0d priority starts over one slot", $time, late, 3 * ROUNDS);
+    stop_reader();
+    if (matched_records(normal) == 0)
+      `SBK_ERROR(("priority_three: ctx %0d has no record equal to the model", normal));
+  endtask
+
+  // ===========================================================================
+  // Held boundary that ends with no slot for the priority job
+  // ===========================================================================
+
+  // The priority context has a one-entry ring that software reads only
+  // between rounds, and submits two jobs. Ring room counts the first job's
+  // record only once its ring write starts, so the second job holds the
+  // slot boundary while the first one's last bin commits, and then finds the
+  // ring full. The FFT idles in that hold. The test prints the idle FFT
+  // cycles from the first job's last slot to the next slot's first FFT beat.
+  // No other context may keep a slot before the last bin has committed, the
+  // priority context gets no slot once the record has been taken for its
+  // ring write, and the backlogged context goes on.
+  task automatic test_priority_hold_idle();
+    localparam int ROUNDS = 3;
+    int              urgent;
+    int              other;
+    int              last;
+    int              next;
+    int              other_slots;
+    int              own_slots;
+    sbk_job          filler;
+    sbk_job          waiting;
+    sbk_job          round_jobs[$];
+    longint unsigned taken;
+    longint unsigned committed;
+    longint unsigned last_cycle;
+    longint unsigned began;
+    longint unsigned span_idle;
+    longint unsigned span_empty;
+    longint unsigned idle_total;
+    longint unsigned slot_time;
+    longint          next_beat;
+
+    if (!offload) $fatal(1, "priority_hold_idle runs in the offload build");
+    load_l5();
+    urgent = $urandom_range(CTX - 1, 0);
+    other  = (urgent + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    set_setup(urgent, 1, 1'b1);
+    set_setup(other, 2, 1'b0);
+    env.rings.setup(urgent, env.rings.base[urgent], 0);
+
+    refill_bins  = 4;
+    refill_k     = 2;
+    refill_pilot = 1'b1;
+    for (int n = 0; n < 2; n++)
+      submit_counted(short_job($sformatf("priority_hold_idle_c%0d_%0d", other, n), other, refill_bins, refill_k,
+                               refill_pilot));
+    refill[other] = 1'b1;
+    start_reader();
+
+    idle_total = 0;
+    for (int r = 0; r < ROUNDS; r++) begin
+      env.rings.reading[urgent] = 1'b0;
+      filler  = short_job($sformatf("priority_hold_idle_filler_%0d", r), urgent, 2, 2, 1'b1);
+      waiting = short_job($sformatf("priority_hold_idle_waiting_%0d", r), urgent, 2, 2, 1'b1);
+      end_watching = 1'b1;
+      fork
+        watch_record_port(urgent);
+      join_none
+      env.submit_job(filler);
+      env.submit_job(waiting);
+
+      // the filler's record is taken and fills the ring
+      wait_last_bin(filler, 2000000);
+      last       = last_slot_index(urgent, filler.number);
+      last_cycle = sbk_hub::slots[last].cycle;
+      slot_time  = last_cycle - first_slot_cycle_of_bin(urgent, filler.number, 0);
+      began      = sbk_hub::core_cycle;
+      while (end_taken_cycle == 0) begin
+        @(posedge env.sys.core_clk);
+        if (sbk_hub::core_cycle - began > 1000000) $fatal(1, "priority_hold_idle: the filler's end was never taken");
+      end
+      taken        = end_taken_cycle;
+      end_watching = 1'b0;
+
+      // the backlogged context takes slots while the ring is full
+      began = sbk_hub::core_cycle;
+      while (slots_between(other, taken, sbk_hub::core_cycle, 1'b0) < 2) begin
+        @(posedge env.sys.core_clk);
+        if (sbk_hub::core_cycle - began > 1000000)
+          $fatal(1, "priority_hold_idle: ctx %0d got no slot while the ring of ctx %0d was full", other, urgent);
+      end
+      sched_cycles(int'(slot_time));
+
+      // idle FFT from the filler's last slot to the next slot's first beat
+      next = last + 1;
+      if (next >= sbk_hub::slots.size()) $fatal(1, "priority_hold_idle: no slot after the filler's last bin");
+      next_beat = fft_first_frame(sbk_hub::slots[next].tag, sbk_hub::slots[next].cycle);
+      if (next_beat < 0) $fatal(1, "priority_hold_idle: the slot after the filler's last bin sent no frame");
+      span_idle  = longint'(next_beat) - last_cycle - run_cycles(sbk_hub::fft_busy, last_cycle, longint'(next_beat));
+      span_empty = run_cycles(sbk_hub::slot_empty, last_cycle, sbk_hub::slots[next].cycle);
+      idle_total += span_idle;
+      $display("[%0t] priority_hold_idle: round %0d, filler job %0d last bin taken at %0d, committed %0d and its record taken %0d cycles later, next slot ctx %0d job %0d %s %0d after %0d cycles, idle FFT %0d cycles, sequencer empty %0d, one slot %0d",
+               $time, r, filler.number, last_cycle, last_commit_cycle(filler) - last_cycle, taken - last_cycle,
+               sbk_hub::slots[next].tag.ctx,
+               sbk_hub::slots[next].tag.job, sbk_hub::slots[next].tag.noise ? "noise" : "bin",
+               sbk_hub::slots[next].tag.bin, sbk_hub::slots[next].cycle - last_cycle, span_idle, span_empty,
+               slot_time);
+
+      // held boundary while the last bin commits, then a full ring
+      committed = last_commit_cycle(filler);
+      other_slots = 0;
+      for (int c = 0; c < CTX; c++)
+        if (c != urgent) other_slots += kept_slots_of(c, last_cycle, committed + 1);
+      if (other_slots != 0) begin
+        `SBK_ERROR(("priority_hold_idle: round %0d, %0d slots of other contexts kept while ctx %0d held the boundary behind its last commit",
+                    r, other_slots, urgent));
+        show_slots(last_cycle, committed);
+      end
+      own_slots = slots_between(urgent, taken + 2, sbk_hub::core_cycle, 1'b0);
+      if (own_slots != 0) begin
+        `SBK_ERROR(("priority_hold_idle: round %0d, ctx %0d took %0d slots with its ring full", r, urgent,
+                    own_slots));
+        show_slots(taken, sbk_hub::core_cycle);
+      end
+      if (waiting.matched) `SBK_ERROR(("priority_hold_idle: round %0d, job %0d ended with its ring full", r,
+                                       waiting.number));
+
+      // reading the ring lets the waiting job finish
+      env.rings.reading[urgent] = 1'b1;
+      round_jobs.delete();
+      round_jobs.push_back(filler);
+      round_jobs.push_back(waiting);
+      wait_matched(round_jobs, 2000000, "the priority jobs");
+      checks++;
+    end
+    $display("[%0t] priority_hold_idle: %0d idle FFT cycles over %0d held boundaries that ended with a full ring, %0.1f each",
+             $time, idle_total, ROUNDS, real'(idle_total) / ROUNDS);
+    stop_reader();
+    if (matched_records(other) == 0)
+      `SBK_ERROR(("priority_hold_idle: ctx %0d has no record equal to the model", other));
+  endtask
