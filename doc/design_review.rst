@@ -519,7 +519,7 @@ requirements unmet, and their tests are listed as known failures.
        This is older than R6-1.
      - Medium
      - Not fixed. Interface section 2.6 states the behaviour.
-     - ``top_ax_priority_two`` (known failing)
+     - ``top_ax_priority_two`` (known failing), ``top_ax_priority_three``
    * - R6-5
      - The hold can idle the FFT for a priority job that then gets no
        slot, because ring room does not count the ending job's record
@@ -527,7 +527,8 @@ requirements unmet, and their tests are listed as known failures.
        nothing in the cycle after a hold ends.
      - Low
      - Throughput only, described in units section 7.
-     - None
+     - ``top_ax_priority_hold_idle`` prints the idle FFT cycles of the
+       case (section 5.5 of the verification document)
    * - R6-6
      - After an abort and a new submission the hold lasts while the
        flushed records are written one at a time, which the

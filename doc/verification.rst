@@ -384,6 +384,12 @@ software reads it from its result ring.
      - top_ax_priority_queued, top_ax_priority_queued_start (timed against one slot, known failing)
    * - Use case 3: priority job of a second priority context during the first one's speculative bin, timed against one slot
      - top_ax_priority_two (known failing)
+   * - Use case 3: three priority contexts submitting within one slot beside a backlogged context, each start at the slot boundary after the one before, priority contexts in turn
+     - top_ax_priority_three
+   * - Throughput lost when a held boundary ends with no slot for the priority job, because its ring fills, records bit-exact
+     - top_ax_priority_hold_idle
+   * - Next priority job begun during its context's last bins, with an abort at its submission or first slot, a timeout due after the last bin is taken, and no ring entry free for the old job's record
+     - top_ax_priority_overlap (known failing)
    * - A held priority context and a priority context with a full ring that is not read, the other contexts kept getting slots
      - top_ax_priority_ring_error, top_ax_priority_ring_full
    * - Priority job and abort while a context of weight 1 holds an early turn
@@ -664,6 +670,43 @@ last interval of each job is about 8,190 cycles shorter than the others
 and is not the worst. The dual E5a bin time lies below 280,000 cycles,
 although no limit applies to it, while the pilot E5a bin of ``K = 20``,
 which integrates twice as many periods, takes 344,142 cycles.
+
+5.5 Priority Starts
+-------------------
+
+The priority tests time a start on ``slot_bus``, from the setup phase of
+the SUBMIT write to the cycle in which the sequencer takes the job's noise
+pass. One slot is the gap between two consecutive bins of one job of the
+same configuration (pilot mode, ``K = 2``, W = 64), which is 3,081 core
+cycles at the layout size. A noise pass that follows another context's slot
+enters an empty sequencer and takes about 4,170 cycles, so
+``top_ax_priority_three`` holds only the first start to that cycle count.
+A later start must come at the slot boundary after the start before it, or
+after its own submission when that is later, and any slot taken in between
+must be killed and run again.
+
+``top_ax_priority_hold_idle`` counts the idle FFT cycles from the cycle in
+which the sequencer takes the first job's last bin to the first FFT beat of
+the next slot, which belongs to the backlogged context because the ring is
+full by then. The requirements give no figure for it.
+
+The figures below were measured by the named test alone
+(``make test-NAME``) on this revision.
+
+.. table:: Priority start figures
+
+   ============================ ================================================ ======================
+   Test                         Measured                                         Target
+   ============================ ================================================ ======================
+   top_ax_priority_three        First start 1,054 to 2,114 cycles after the      Within one slot
+                                first submission. Later starts at the next
+                                boundary, 3,905 to 4,167 cycles after the start
+                                before, with no slot between
+   top_ax_priority_hold_idle    1,250 to 1,255 idle FFT cycles and 2,134 to      None stated
+                                2,139 empty sequencer cycles per held boundary,
+                                the boundary held 8,405 to 8,410 cycles until
+                                the last bin committed
+   ============================ ================================================ ======================
 
 6. Mutants
 ==========

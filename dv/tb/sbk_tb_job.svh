@@ -200,6 +200,7 @@ class sbk_job;
   bit              expect_retry;
   sbk_status_e     end_status = STATUS_OK;
   bit              abort_or_flush;
+  bit              timeout_or_ok;
   longint unsigned submit_cycle;
   longint unsigned record_cycle;
   bit [31:0]       expected[RECORD_WORDS];

@@ -90,6 +90,9 @@ class sbk_scoreboard;
     // an abort that meets the job's begin may find it running or queued
     if (job.abort_or_flush && got[0][19:16] inside {STATUS_ABORTED, STATUS_FLUSHED})
       job.end_status = sbk_status_e'(got[0][19:16]);
+    // a timeout due near the job's last commit may or may not be taken
+    if (job.timeout_or_ok && got[0][19:16] == STATUS_TIMEOUT)
+      job.end_status = STATUS_TIMEOUT;
 
     if (job.end_status == STATUS_FLUSHED) begin
       foreach (job.expected[w]) job.expected[w] = '0;

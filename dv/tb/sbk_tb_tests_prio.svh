@@ -356,3 +356,217 @@
     if (matched_records(other) == 0)
       `SBK_ERROR(("priority_hold_idle: ctx %0d has no record equal to the model", other));
   endtask
+
+  // ===========================================================================
+  // Next job of a priority context begun during its last bins
+  // ===========================================================================
+
+  // The priority context submits its next job as the sequencer takes the
+  // last bin of its running job, beside a backlogged context. Each round
+  // then meets that overlap with one event: an abort at the submission, an
+  // abort at the new job's first slot, a timeout due after the last bin was
+  // taken, and a RING_TAIL write that leaves no entry for the old job's
+  // record until it is restored. Records are compared with the model, a job
+  // whose last bin committed before the abort or before its timeout was due
+  // must end OK, a job that had a slot before the abort must end ABORTED,
+  // and the full ring gives the context no slot and writes no record.
+  localparam int OVERLAP_ABORT_SUBMIT = 0;
+  localparam int OVERLAP_ABORT_START  = 1;
+  localparam int OVERLAP_TIMEOUT      = 2;
+  localparam int OVERLAP_RING_FULL    = 3;
+
+  // Cycle of the commit of a job's last bin, 0 when it never committed
+  function longint unsigned last_bin_commit(sbk_job job);
+    foreach (sbk_hub::bin_events[i])
+      if (sbk_hub::bin_events[i].tag.ctx == 2'(job.ctx) && sbk_hub::bin_events[i].tag.job == 8'(job.number)
+          && !sbk_hub::bin_events[i].tag.noise && sbk_hub::bin_events[i].commit
+          && int'(sbk_hub::bin_events[i].tag.bin) == int'(job.cfg.bin_count) - 1)
+        return sbk_hub::bin_events[i].cycle;
+    return 0;
+  endfunction
+
+  // Abort written with no idle cycle, returning its setup cycle
+  task automatic abort_staged(int ctx, output longint unsigned setup);
+    bit [31:0] unused;
+    bit        error;
+    env.apb.transfer(1'b1, ctx_reg(ctx, CTX_ABORT), 32'($urandom), unused, error, 1'b1);
+    setup = env.apb.setup_cycle;
+    if (error) `SBK_ERROR(("%s: ABORT of ctx %0d completed with PSLVERR", name, ctx));
+  endtask
+
+  // Status against the abort: OK when the last bin committed before it,
+  // ABORTED when the job had a slot before it, and never FLUSHED once run
+  function void check_abort_status(string what, sbk_job job, longint unsigned abort_setup);
+    longint unsigned committed;
+    longint unsigned first;
+    int              status;
+    status    = int'(job.got[0][19:16]);
+    committed = last_bin_commit(job);
+    first     = first_slot_cycle(job.ctx, job.number);
+    $display("[%0t] priority_overlap: %s job %0d status %0d, first slot %0d, last bin committed %0d, abort at %0d",
+             $time, what, job.number, status, first, committed, abort_setup);
+    if (committed != 0 && committed <= abort_setup && status != int'(STATUS_OK))
+      `SBK_ERROR(("priority_overlap: %s job %0d committed its last bin before the abort and ended with status %0d",
+                  what, job.number, status));
+    if (first != 0 && first <= abort_setup && status == int'(STATUS_FLUSHED))
+      `SBK_ERROR(("priority_overlap: %s job %0d had a slot before the abort and ended FLUSHED", what, job.number));
+    if (first != 0 && first <= abort_setup && (committed == 0 || committed > abort_setup)
+        && !(status inside {int'(STATUS_OK), int'(STATUS_ABORTED)}))
+      `SBK_ERROR(("priority_overlap: %s job %0d ran at the abort and ended with status %0d", what, job.number,
+                  status));
+  endfunction
+
+  // Status against the timeout: OK when the last bin committed before the
+  // timeout was due, TIMEOUT or OK otherwise
+  function void check_timeout_status(string what, sbk_job job, int units);
+    longint unsigned committed;
+    longint unsigned first;
+    int              status;
+    status    = int'(job.got[0][19:16]);
+    committed = last_bin_commit(job);
+    first     = first_slot_cycle(job.ctx, job.number);
+    if (committed == 0)
+      $display("[%0t] priority_overlap: %s job %0d status %0d, last bin not committed, timeout due %0d to %0d cycles after its first slot",
+               $time, what, job.number, status, 1024 * units, 1024 * (units + 1));
+    else
+      $display("[%0t] priority_overlap: %s job %0d status %0d, last bin committed %0d cycles after its first slot, timeout due %0d to %0d cycles after it",
+               $time, what, job.number, status, committed - first, 1024 * units, 1024 * (units + 1));
+    if (committed != 0 && committed - first <= 1024 * units && status != int'(STATUS_OK))
+      `SBK_ERROR(("priority_overlap: %s job %0d committed its last bin %0d cycles after its first slot, before its timeout, and ended with status %0d",
+                  what, job.number, committed - first, status));
+    if (!(status inside {int'(STATUS_OK), int'(STATUS_TIMEOUT)}))
+      `SBK_ERROR(("priority_overlap: %s job %0d ended with status %0d under a timeout", what, job.number, status));
+  endfunction
+
+  task automatic test_priority_overlap();
+    localparam int ROUNDS = 4;
+    int              urgent;
+    int              other;
+    int              units;
+    int              own_slots;
+    sbk_job          running;
+    sbk_job          queued;
+    sbk_job          after;
+    sbk_job          round_jobs[$];
+    longint unsigned setup;
+    longint unsigned abort_setup;
+    longint unsigned started;
+    longint unsigned taken_span;
+    longint unsigned full_from;
+    longint unsigned first;
+    bit [15:0]       head;
+    bit [15:0]       true_tail;
+    bit [31:0]       unused;
+    bit              error;
+
+    if (!offload) $fatal(1, "priority_overlap runs in the offload build");
+    load_l5();
+    urgent = $urandom_range(CTX - 1, 0);
+    other  = (urgent + 1 + $urandom_range(CTX - 2, 0)) % CTX;
+    set_setup(urgent, 1, 1'b1);
+    set_setup(other, 2, 1'b0);
+
+    refill_bins  = 4;
+    refill_k     = 2;
+    refill_pilot = 1'b1;
+    for (int n = 0; n < 2; n++)
+      submit_counted(short_job($sformatf("priority_overlap_c%0d_%0d", other, n), other, refill_bins, refill_k,
+                               refill_pilot));
+    refill[other] = 1'b1;
+    start_reader();
+
+    taken_span = 0;
+    units      = 0;
+    for (int r = 0; r < ROUNDS; r++) begin
+      running = short_job($sformatf("priority_overlap_running_%0d", r), urgent, 2, 2, 1'b1);
+      queued  = short_job($sformatf("priority_overlap_next_%0d", r), urgent, 2, 2, 1'b1);
+
+      // the timeout is due one tick after the last bin was taken in earlier rounds
+      if (r == OVERLAP_TIMEOUT) begin
+        units = int'((taken_span + 1023) / 1024);
+        set_timeout(urgent, units);
+        running.timeout_or_ok = 1'b1;
+        queued.timeout_or_ok  = 1'b1;
+      end
+      env.submit_job(running);
+      env.write_descriptor(urgent, queued.cfg);
+      wait_last_bin(running, 2000000);
+      first = first_slot_cycle(urgent, running.number);
+      if (sbk_hub::slots[last_slot_index(urgent, running.number)].cycle - first > taken_span)
+        taken_span = sbk_hub::slots[last_slot_index(urgent, running.number)].cycle - first;
+      submit_staged(queued, setup);
+
+      case (r)
+        OVERLAP_ABORT_SUBMIT, OVERLAP_ABORT_START: begin
+          running.abort_or_flush = 1'b1;
+          queued.abort_or_flush  = 1'b1;
+          if (r == OVERLAP_ABORT_START) wait_first_slot(urgent, queued.number, 2000000, started);
+          abort_staged(urgent, abort_setup);
+          if (r == OVERLAP_ABORT_START && last_bin_commit(running) != 0 && last_bin_commit(running) < started)
+            `SBK_ERROR(("priority_overlap: job %0d took its first slot at %0d, after the last bin of job %0d committed at %0d, so the jobs did not overlap",
+                        queued.number, started, running.number, last_bin_commit(running)));
+          round_jobs = '{running, queued};
+          wait_matched(round_jobs, 2000000, "the aborted priority jobs");
+          check_abort_status("running", running, abort_setup);
+          check_abort_status("next", queued, abort_setup);
+          if (queued.got[0][19:16] == STATUS_OK)
+            `SBK_ERROR(("priority_overlap: round %0d, job %0d submitted before the abort ended OK", r,
+                        queued.number));
+        end
+        OVERLAP_TIMEOUT: begin
+          round_jobs = '{running, queued};
+          wait_matched(round_jobs, 2000000, "the priority jobs under a timeout");
+          check_timeout_status("running", running, units);
+          check_timeout_status("next", queued, units);
+          if (last_bin_commit(running) != 0
+              && last_bin_commit(running) - first <= 1024 * units)
+            `SBK_ERROR(("priority_overlap: the running job committed its last bin before its timeout of %0d units, so the case was not reached",
+                        units));
+          set_timeout(urgent, 0);
+        end
+        default: begin
+          // RING_TAIL one ring behind the head leaves no entry free
+          env.rings.reading[urgent] = 1'b0;
+          true_tail = env.rings.tail[urgent];
+          env.apb.transfer(1'b1, ctx_reg(urgent, CTX_RING_TAIL),
+                           32'(true_tail - 16'(env.rings.entries(urgent))), unused, error, 1'b1);
+          full_from = env.apb.setup_cycle;
+          if (error) `SBK_ERROR(("priority_overlap: RING_TAIL write completed with PSLVERR"));
+          sched_cycles(12000);
+          env.rings.read_head(urgent, head);
+          own_slots = slots_between(urgent, full_from + 2, sbk_hub::core_cycle, 1'b0);
+          $display("[%0t] priority_overlap: ring full from cycle %0d, last bin of job %0d committed at %0d, next job's first slot at %0d, %0d slots of ctx %0d and %0d of ctx %0d meanwhile",
+                   $time, full_from, running.number, last_bin_commit(running), first_slot_cycle(urgent, queued.number),
+                   own_slots, urgent, slots_between(other, full_from, sbk_hub::core_cycle, 1'b0), other);
+          if (head != env.rings.head[urgent])
+            `SBK_ERROR(("priority_overlap: RING_HEAD moved from %0d to %0d with no entry free", env.rings.head[urgent],
+                        head));
+          if (own_slots != 0) begin
+            `SBK_ERROR(("priority_overlap: ctx %0d took %0d slots with no ring entry free", urgent, own_slots));
+            show_slots(full_from, sbk_hub::core_cycle);
+          end
+          if (slots_between(other, full_from, sbk_hub::core_cycle, 1'b0) == 0)
+            `SBK_ERROR(("priority_overlap: ctx %0d got no slot while the priority ring was full", other));
+          if (last_bin_commit(running) != 0 && last_bin_commit(running) < full_from)
+            `SBK_ERROR(("priority_overlap: the last bin committed before the RING_TAIL write, so the case was not reached"));
+          env.apb.write_ok(ctx_reg(urgent, CTX_RING_TAIL), 32'(true_tail));
+          env.rings.reading[urgent] = 1'b1;
+          round_jobs = '{running, queued};
+          wait_matched(round_jobs, 2000000, "the priority jobs behind the full ring");
+        end
+      endcase
+
+      // the context runs on
+      after = short_job($sformatf("priority_overlap_after_%0d", r), urgent, 1, 2, 1'b1);
+      env.submit_job(after);
+      round_jobs = '{after};
+      wait_matched(round_jobs, 2000000, "the job after the overlap");
+      if (after.got[0][19:16] != STATUS_OK)
+        `SBK_ERROR(("priority_overlap: round %0d, the job after the overlap ended with status %0d", r,
+                    after.got[0][19:16]));
+      checks++;
+    end
+    stop_reader();
+    if (matched_records(other) == 0)
+      `SBK_ERROR(("priority_overlap: ctx %0d has no record equal to the model", other));
+  endtask

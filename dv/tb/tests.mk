@@ -85,6 +85,7 @@ $(eval $(call top_test,priority_ring_error,ax,priority_ring_error,103,SBK_LAYOUT
 $(eval $(call top_test,priority_ring_full,ax,priority_ring_full,104,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,priority_three,ax,priority_three,141,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,priority_hold_idle,ax,priority_hold_idle,142,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_overlap,ax,priority_overlap,143,SBK_LAYOUT_SIZE))
 
 # A priority job queued behind its context's last bin starts about 2.7 slots
 # after submission (8,418 to 8,426 cycles against 3,081-cycle bins), because
@@ -95,6 +96,10 @@ KNOWN_FAILING += top_ax_priority_queued_start
 # A second priority context waits behind the first one's speculative bin,
 # which is not killed for it, about two slots (6,274 to 6,279 cycles).
 KNOWN_FAILING += top_ax_priority_two
+
+# The next priority job takes its first slot only after its context's last
+# bin has committed, so the abort round finds no overlap to abort.
+KNOWN_FAILING += top_ax_priority_overlap
 
 
 # Registers, rings and interrupts
