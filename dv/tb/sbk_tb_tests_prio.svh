@@ -232,7 +232,8 @@
   // record only once its ring write starts, so the second job holds the
   // slot boundary while the first one's last bin commits, and then finds the
   // ring full. The FFT idles in that hold. The test prints the idle FFT
-  // cycles from the first job's last slot to the next slot's first FFT beat.
+  // cycles from the first job's last slot to the first FFT beat of the next
+  // slot of another context.
   // No other context may keep a slot before the last bin has committed, the
   // priority context gets no slot once the record has been taken for its
   // ring write, and the backlogged context goes on.
@@ -308,19 +309,22 @@
       end
       sched_cycles(int'(slot_time));
 
-      // idle FFT from the filler's last slot to the next slot's first beat
+      // idle FFT from the filler's last slot to the first beat of the next
+      // slot of another context, the waiting job's slots in between counted busy
       next = last + 1;
-      if (next >= sbk_hub::slots.size()) $fatal(1, "priority_hold_idle: no slot after the filler's last bin");
+      while (next < sbk_hub::slots.size() && sbk_hub::slots[next].tag.ctx == 2'(urgent)) next++;
+      if (next >= sbk_hub::slots.size()) $fatal(1, "priority_hold_idle: no slot of another context after the filler's last bin");
       next_beat = fft_first_frame(sbk_hub::slots[next].tag, sbk_hub::slots[next].cycle);
       if (next_beat < 0) $fatal(1, "priority_hold_idle: the slot after the filler's last bin sent no frame");
       span_idle  = longint'(next_beat) - last_cycle - run_cycles(sbk_hub::fft_busy, last_cycle, longint'(next_beat));
       span_empty = run_cycles(sbk_hub::slot_empty, last_cycle, sbk_hub::slots[next].cycle);
       idle_total += span_idle;
-      $display("[%0t] priority_hold_idle: round %0d, filler job %0d last bin taken at %0d, committed %0d and its record taken %0d cycles later, next slot ctx %0d job %0d %s %0d after %0d cycles, idle FFT %0d cycles, sequencer empty %0d, one slot %0d",
+      $display("[%0t] priority_hold_idle: round %0d, filler job %0d last bin taken at %0d, committed %0d and its record taken %0d cycles later, next slot of another context ctx %0d job %0d %s %0d after %0d cycles, %0d slots of ctx %0d between, idle FFT %0d cycles, sequencer empty %0d, one slot %0d",
                $time, r, filler.number, last_cycle, last_commit_cycle(filler) - last_cycle, taken - last_cycle,
                sbk_hub::slots[next].tag.ctx,
                sbk_hub::slots[next].tag.job, sbk_hub::slots[next].tag.noise ? "noise" : "bin",
-               sbk_hub::slots[next].tag.bin, sbk_hub::slots[next].cycle - last_cycle, span_idle, span_empty,
+               sbk_hub::slots[next].tag.bin, sbk_hub::slots[next].cycle - last_cycle, next - last - 1, urgent,
+               span_idle, span_empty,
                slot_time);
 
       // held boundary while the last bin commits, then a full ring
