@@ -91,7 +91,7 @@
     longint unsigned slot_time;
     longint unsigned setup[3];
     longint unsigned started[3];
-    longint unsigned reference;
+    longint unsigned origin;
     longint unsigned finished;
     int              seen;
 
@@ -158,27 +158,27 @@
       foreach (order[k]) begin
         int u;
         u = order[k];
-        reference = (k == 0) ? setup[0] : (started[order[k-1]] > setup[u]) ? started[order[k-1]] : setup[u];
+        origin = (k == 0) ? setup[0] : (started[order[k-1]] > setup[u]) ? started[order[k-1]] : setup[u];
         between   = 0;
         kept      = 0;
         foreach (sbk_hub::slots[i])
-          if (sbk_hub::slots[i].cycle > reference && sbk_hub::slots[i].cycle < started[u]) begin
+          if (sbk_hub::slots[i].cycle > origin && sbk_hub::slots[i].cycle < started[u]) begin
             between++;
             kept += !slot_run_again(i);
           end
         $display("[%0t] priority_three: round %0d, ctx %0d job %0d first slot %0d cycles after its submission and %0d after %s, %0d slots between, %0d kept, one slot %0d",
-                 $time, r, urgent[u], jobs[u].number, started[u] - setup[u], started[u] - reference,
+                 $time, r, urgent[u], jobs[u].number, started[u] - setup[u], started[u] - origin,
                  (k == 0) ? "the first submission" : "the previous start or its own submission", between, kept,
                  slot_time);
         if (!sbk_hub::slots[first_slot_index(urgent[u], jobs[u].number)].tag.noise)
           `SBK_ERROR(("priority_three: ctx %0d job %0d began with a bin, not its noise pass", urgent[u],
                       jobs[u].number));
-        if (between > 1 || kept != 0 || (k == 0 && started[u] - reference > slot_time)) begin
+        if (between > 1 || kept != 0 || (k == 0 && started[u] - origin > slot_time)) begin
           `SBK_ERROR(("priority_three: round %0d, ctx %0d job %0d started %0d cycles after %s with %0d slots between, %0d of them kept, one slot is %0d",
-                      r, urgent[u], jobs[u].number, started[u] - reference,
+                      r, urgent[u], jobs[u].number, started[u] - origin,
                       (k == 0) ? "the first submission" : "the previous start or its own submission", between, kept,
                       slot_time));
-          show_slots(reference, started[u]);
+          show_slots(origin, started[u]);
           late++;
         end
       end
