@@ -34,6 +34,9 @@ module sbk_sched_checker
     input logic          [SLOT_SEQ_W-1:0]             kill_last,
     input logic                                       outcome_valid,
     input sbk_tag_t                                   outcome_tag,
+    input logic                                       outcome_commit,
+    input logic                                       error_valid,
+    input sbk_tag_t                                   error_tag,
     input logic                                       seq_busy,
     input logic                                       seq_waiting,
     input logic                                       load,
@@ -553,6 +556,68 @@ module sbk_sched_checker
   else $error("sbk_sched: context %0d served while a priority job waits to begin", pick);
 
   // ===========================================================================
+  // Priority jobs with bins left
+  // ===========================================================================
+
+  // A started priority job has bins left until its last bin is taken, and
+  // again after a discard, which runs the discarded bin once more. An abort,
+  // a read error or a whole-job kill stops that count, because the job may
+  // end short of its last bin. A timeout stops the job a cycle before its
+  // kill is seen here, so a context with a timeout set is left out.
+  logic [CTX-1:0] bins_left;
+  logic [CTX-1:0] stopped;
+  logic [CTX-1:0] priority_running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bins_left <= '0;
+      stopped   <= '0;
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (start_fire && start_tag.ctx == CTX_W'(c)) begin
+          bins_left[c] <= 1'b1;
+          stopped[c]   <= 1'b0;
+        end else if ((abort_fire && abort_ctx == CTX_W'(c)) ||
+                     (error_valid && error_tag.ctx == CTX_W'(c)) ||
+                     (kill_valid && kill_whole && kill_ctx == CTX_W'(c)) ||
+                     (end_fire && end_tag.ctx == CTX_W'(c))) begin
+          bins_left[c] <= 1'b0;
+          stopped[c]   <= 1'b1;
+        end else if (outcome_valid && !outcome_commit && outcome_tag.ctx == CTX_W'(c) &&
+                     !stopped[c]) begin
+          bins_left[c] <= 1'b1;
+        end else if (slot_accept && slot_ctx == CTX_W'(c) && slot_cmd.last_bin) begin
+          bins_left[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      priority_running[c] = cfg[c].high_priority && cfg[c].timeout == '0 && !held[c] &&
+                            ring_room[c] && bins_left[c];
+    end
+  end
+
+  // The ring room follows the ring error a cycle late, so a held context
+  // can have room only in its first held cycle. The hold and the slot
+  // choice therefore test both.
+  for (genvar c = 0; c < CTX; c++) begin : g_held
+    assert_held_room :
+    assert property (@(posedge clk) disable iff (!rst_n) held[c] && ring_room[c] |-> !$past(held[c]))
+    else $error("sbk_sched: context %0d is held and has ring room", c);
+  end
+
+  // A running priority job with bins left holds the boundary while its next
+  // slot is not ready, as while it drains after a discard
+  assert_priority_running :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) load && priority_running != '0 |-> cfg[pick].high_priority
+  )
+  else $error("sbk_sched: context %0d served while a priority job has bins left", pick);
+
+  // ===========================================================================
   // Early turns
   // ===========================================================================
 
@@ -605,6 +670,9 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .kill_last    (kill.last_seq),
     .outcome_valid(jobs.bin_valid),
     .outcome_tag  (jobs.bin_tag),
+    .outcome_commit(jobs.bin_commit),
+    .error_valid  (error.valid),
+    .error_tag    (error.tag),
     .seq_busy     (slots.busy),
     .seq_waiting  (slots.waiting),
     .load         (load),

@@ -90,10 +90,6 @@ $(eval $(call top_test,priority_ring_full,ax,priority_ring_full,104,SBK_LAYOUT_S
 # noise pass then waits for an empty sequencer.
 KNOWN_FAILING += top_ax_priority_queued_start
 
-# A second priority context waits behind the first one's speculative bin,
-# which is not killed for it, about two slots (6,274 to 6,279 cycles).
-KNOWN_FAILING += top_ax_priority_two
-
 
 # Registers, rings and interrupts
 $(eval $(call top_test,reg_map,ax,reg_map,61,SBK_LAYOUT_SIZE))

@@ -655,20 +655,23 @@ module sbk_sched
   // Preemption
   // ===========================================================================
 
-  // A priority job waiting behind a speculative bin kills that bin, which
-  // runs again on its context's next turn. This also holds while the
-  // priority job is still being begun.
+  // A priority job waiting behind a speculative bin of another context
+  // kills that bin, also when that context has priority. The bin runs again
+  // on its context's next turn. This also holds while the priority job is
+  // still being begun.
   // The priority job is seen a cycle late here, which keeps the engines'
   // ready logic out of their kill logic.
-  logic priority_seen;
+  logic [CTX-1:0] priority_seen;
+  logic [CTX-1:0] speculative_ctx;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) priority_seen <= 1'b0;
-    else priority_seen <= priority_valid || priority_hold;
+    if (!rst_n) priority_seen <= '0;
+    else priority_seen <= (eligible & priority_ctx) | priority_waiting;
   end
 
-  assign preempt_fire = slots.waiting && !slots.valid && !preempt_done && priority_seen &&
-                        !priority_ctx[last_tag.ctx] && !last_tag.noise &&
+  assign speculative_ctx = CTX'(1) << last_tag.ctx;
+  assign preempt_fire = slots.waiting && !slots.valid && !preempt_done &&
+                        (priority_seen & ~speculative_ctx) != '0 && !last_tag.noise &&
                         job_steady[last_tag.ctx] && last_tag.job == job_number[last_tag.ctx];
 
   always_ff @(posedge clk) begin
@@ -731,7 +734,7 @@ module sbk_sched
           credits[c] <= keep_turn ? kept_spent[c] : turn_spent[c];
         end else if (new_turn && turn == CTX_W'(c)) begin
           credits[c] <= '0;
-        end else if (job_preempt[c] && credits[c] < CREDIT_W'(weight[c])) begin
+        end else if (job_preempt[c] && !priority_ctx[c] && credits[c] < CREDIT_W'(weight[c])) begin
           credits[c] <= credits[c] + CREDIT_W'(1);
         end
 
