@@ -93,10 +93,6 @@ $(eval $(call top_test,priority_overlap,ax,priority_overlap,143,SBK_LAYOUT_SIZE)
 # noise pass then waits for an empty sequencer.
 KNOWN_FAILING += top_ax_priority_queued_start
 
-# A second priority context waits behind the first one's speculative bin,
-# which is not killed for it, about two slots (6,274 to 6,279 cycles).
-KNOWN_FAILING += top_ax_priority_two
-
 # The next priority job takes its first slot only after its context's last
 # bin has committed, so the abort round finds no overlap to abort.
 KNOWN_FAILING += top_ax_priority_overlap
