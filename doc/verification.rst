@@ -683,7 +683,9 @@ enters an empty sequencer and takes about 4,170 cycles, so
 ``top_ax_priority_three`` holds only the first start to that cycle count.
 A later start must come at the slot boundary after the start before it, or
 after its own submission when that is later, and any slot taken in between
-must be killed and run again.
+must be killed and run again. Jobs that wait for the same boundary start
+in the order of their submissions, checked where the SUBMIT writes are at
+least 256 cycles apart so that each job has begun.
 
 ``top_ax_priority_hold_idle`` counts the idle FFT cycles from the cycle in
 which the sequencer takes the first job's last bin to the first FFT beat of
@@ -698,10 +700,15 @@ The figures below were measured by the named test alone
    ============================ ================================================ ======================
    Test                         Measured                                         Target
    ============================ ================================================ ======================
-   top_ax_priority_three        First start 1,054 to 2,114 cycles after the      Within one slot
-                                first submission. Later starts at the next
+   top_ax_priority_three        First start 1,054 to 2,114 cycles after the      Within one slot, in
+                                first submission. Later starts at the next       submission order
                                 boundary, 3,905 to 4,167 cycles after the start
-                                before, with no slot between
+                                before, with no slot between. Starts in context
+                                order, so the first job submitted started 8,612
+                                to 10,448 cycles after its submission (known
+                                failing)
+   top_ax_priority_two          2,114 cycles after the submission in each of     Within one slot
+                                four rounds
    top_ax_priority_hold_idle    1,250 to 1,255 idle FFT cycles and 2,134 to      None stated
                                 2,139 empty sequencer cycles per held boundary,
                                 the boundary held 8,405 to 8,410 cycles until

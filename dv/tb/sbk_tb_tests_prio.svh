@@ -67,13 +67,16 @@
   // own submission when that is later. A slot taken between the two must
   // have been killed and run again, and at most one may be taken. One slot
   // in cycles is the gap between two bins of one job of the same
-  // configuration. The first submission falls in a bin of the backlogged
-  // context, right after the sequencer takes its next bin speculatively.
+  // configuration. Jobs that wait for their first slot together start in
+  // the order of their submissions. The first submission falls in a bin of
+  // the backlogged context, right after the sequencer takes its next bin
+  // speculatively.
   // The priority contexts then take slots in turn, and no slot of the
   // backlogged context is kept until the last priority bin is taken.
   task automatic test_priority_three();
-    localparam int ROUNDS = 4;
-    localparam int BINS   = 2;
+    localparam int ROUNDS       = 4;
+    localparam int BINS         = 2;
+    localparam int BEGIN_MARGIN = 256;
     int              normal;
     int              urgent[3];
     int              order[3];
@@ -183,6 +186,17 @@
         end
       end
 
+      // Jobs waiting for their first slot go in the order in which they
+      // began. A begin is taken to follow its SUBMIT within BEGIN_MARGIN
+      // cycles, so only submissions at least that far apart are ordered.
+      foreach (jobs[a])
+        foreach (jobs[b])
+          if (setup[b] >= setup[a] + BEGIN_MARGIN && setup[b] < started[order[0]] && started[b] < started[a]) begin
+            `SBK_ERROR(("priority_three: round %0d, ctx %0d submitted %0d cycles before ctx %0d and both waited for a slot, but it started %0d cycles later",
+                        r, urgent[a], setup[b] - setup[a], urgent[b], started[a] - started[b]));
+            late++;
+          end
+
       // priority contexts in turn until the first of them takes its last bin
       first_done = sbk_hub::slots.size();
       foreach (jobs[u])
@@ -217,7 +231,7 @@
       wait_matched(round_jobs, 2000000, "the priority jobs");
       checks++;
     end
-    $display("[%0t] priority_three: %0d of %0d priority starts over one slot", $time, late, 3 * ROUNDS);
+    $display("[%0t] priority_three: %0d late or out-of-order priority starts in %0d", $time, late, 3 * ROUNDS);
     stop_reader();
     if (matched_records(normal) == 0)
       `SBK_ERROR(("priority_three: ctx %0d has no record equal to the model", normal));
