@@ -519,7 +519,8 @@ requirements unmet, and their tests are listed as known failures.
        This is older than R6-1.
      - Medium
      - Not fixed. Interface section 2.6 states the behaviour.
-     - ``top_ax_priority_two`` (known failing), ``top_ax_priority_three``
+     - ``top_ax_priority_two``, ``top_ax_priority_three`` (known failing,
+       start order)
    * - R6-5
      - The hold can idle the FFT for a priority job that then gets no
        slot, because ring room does not count the ending job's record

@@ -383,9 +383,9 @@ software reads it from its result ring.
    * - Use case 3: priority job submitted while its context's last job still commits
      - top_ax_priority_queued, top_ax_priority_queued_start (timed against one slot, known failing)
    * - Use case 3: priority job of a second priority context during the first one's speculative bin, timed against one slot
-     - top_ax_priority_two (known failing)
-   * - Use case 3: three priority contexts submitting within one slot beside a backlogged context, each start at the slot boundary after the one before, priority contexts in turn
-     - top_ax_priority_three
+     - top_ax_priority_two
+   * - Use case 3: three priority contexts submitting within one slot beside a backlogged context, each start at the slot boundary after the one before, in submission order, priority contexts in turn
+     - top_ax_priority_three (known failing)
    * - Throughput lost when a held boundary ends with no slot for the priority job, because its ring fills, records bit-exact
      - top_ax_priority_hold_idle
    * - Next priority job begun during its context's last bins, with an abort at its submission or first slot, a timeout due after the last bin is taken, and no ring entry free for the old job's record
