@@ -458,8 +458,9 @@ The top-level priority tests, run again under the coverage simulator's own
 random stream, showed a case in which a priority job started two slots
 after its submission. The slot choice was changed by its designer (R6-1).
 A second review then worked cases through the changed slot choice and
-found R6-2 to R6-9. R6-2 and R6-4 leave the one-slot start of the
-requirements unmet, and their tests are listed as known failures.
+found R6-2 to R6-9. R6-4 was then fixed in the slot choice. R6-2 leaves
+the one-slot start of the requirements unmet, and its test is listed as a
+known failure.
 
 .. list-table:: Findings on the priority start
    :header-rows: 1
@@ -494,8 +495,20 @@ requirements unmet, and their tests are listed as known failures.
        job's end, and its noise pass then needs an empty sequencer.
        ``top_ax_priority_queued`` checks only that no other slot is kept.
      - High
-     - Not fixed. The fix needs a second record state in the peak unit,
-       so that a job can begin before the previous job's end is taken.
+     - Not fixed. In ``top_ax_priority_queued_start`` (seed 98) the last
+       bin is taken at cycle T, the sequencer empties at T + 6,278, the
+       bin commits at T + 8,408, the peak unit takes the end at
+       T + 8,411 and the noise pass is taken at T + 8,419, against a
+       3,081-cycle slot. A noise pass taken into the empty sequencer
+       would still come 2 slots late, so the fix needs all of the
+       following. The sequencer takes the noise pass into its second
+       entry once the running bin's forward frames are issued. The job
+       engine holds the next job's descriptor and issues its noise pass
+       while the last job's bins commit. The peak unit keeps the ending
+       job's record state apart from the new job's noise mean and
+       threshold until the end is taken. The kill filter and the peak
+       unit match kills and results of both jobs of the context. See the
+       rule below the table.
      - ``top_ax_priority_queued_start`` (known failing)
    * - R6-3
      - The terms ``!held`` and ``ring_room`` that keep a held or full
@@ -503,13 +516,20 @@ requirements unmet, and their tests are listed as known failures.
        the ``ring_room`` term a context beside a full priority ring got
        no slot, and every priority test still passed.
      - Medium
-     - Tests only. A held priority context and a priority context with a
-       full ring that is not read run beside contexts that must keep
-       getting slots, with every record compared with the model. The
-       ring-full test fails on a copy of the slot choice without the
-       ``ring_room`` term, and both fail without both terms. The
-       ``!held`` term alone changes nothing, because a held context
-       never has ring room.
+     - Tests, and the term is kept. A held priority context and a
+       priority context with a full ring that is not read run beside
+       contexts that must keep getting slots, with every record compared
+       with the model. The ring-full test fails on a copy of the slot
+       choice without the ``ring_room`` term, and both fail without both
+       terms. The ``!held`` term is not a duplicate. The registers form
+       the ring room from the ring error a cycle late, so in the first
+       cycle of a hold the context still has room, and without the term
+       it would hold the boundary for that cycle and could kill a
+       speculative bin for nothing. The scheduler checker asserts that a
+       held context has room in no other cycle, and that the boundary is
+       held only while a priority context is neither held nor full. On a
+       copy of the slot choice without the ``!held`` term alone,
+       ``top_ax_priority_ring_error`` fails on the second assertion.
      - ``top_ax_priority_ring_error``, ``top_ax_priority_ring_full``
    * - R6-4
      - With two priority contexts, a job of the second one that arrives
@@ -518,8 +538,11 @@ requirements unmet, and their tests are listed as known failures.
        6,274 to 6,279 cycles after submission, against 3,081-cycle bins.
        This is older than R6-1.
      - Medium
-     - Not fixed. Interface section 2.6 states the behaviour.
-     - ``top_ax_priority_two`` (known failing)
+     - A priority job kills the speculative bin of any other context,
+       priority contexts included, and a priority job waiting for its
+       first slot goes ahead of the turn among priority contexts, oldest
+       start first. The job now starts 2,114 cycles after submission.
+     - ``top_ax_priority_two``
    * - R6-5
      - The hold can idle the FFT for a priority job that then gets no
        slot, because ring room does not count the ending job's record
@@ -547,8 +570,12 @@ requirements unmet, and their tests are listed as known failures.
      - The scheduler checker does not assert the hold for a running
        priority job with bins left, as while it drains after a discard.
      - Low
-     - Open. The priority tests check the slots of such a job at the
-       top level.
+     - The checker follows each priority job from its start until its
+       last bin is taken, and again from a discard, and asserts that only
+       priority contexts are served meanwhile. An abort, a read error or
+       a whole-job kill ends this, because the job can then end short of
+       its last bin. Contexts with a timeout are left out, because the
+       engine stops a timed-out job a cycle before the checker sees it.
      - ``top_ax_priority``, ``top_ax_kill_own_context``
    * - R6-9
      - Interface section 2.6 did not say that strict priority also covers
@@ -557,6 +584,43 @@ requirements unmet, and their tests are listed as known failures.
      - The section states that the other contexts get no slot while the
        boundary is held and that their timeouts keep counting.
      - None
+
+
+The fix of R6-4 changes only the slot choice and the condition of the
+preemption kill. Among the priority contexts with a slot ready, a job
+that has begun and has had no slot yet is served first, the one that
+began first ahead of the others. Otherwise the turn moves on from the
+last priority context served. A cycle after the choice, the speculative
+bin in the sequencer is killed when a priority context other than the
+bin's own has a slot ready or holds the boundary. The kill is the
+preemption kill that a bin of any other context already receives. It
+names the job and the bin, cuts no slot number because the bin has sent
+no result, and the bin runs again under the same number when its context
+is next served. The kill filter's proof and the job engine's proof do not
+depend on the priority bit, so bins still commit in index order within a
+job, the records of a context still leave in job order through the one
+end port, and every accepted descriptor still ends with one record. Two
+priority contexts with work alternate, and since a slot of another job
+never enters behind a running slot, the sequencer empties at every such
+boundary.
+
+R6-2 needs a job of a context to start while that context's last job
+still runs, which no part of the scheduler or the peak unit allows today.
+The rule proposed for it is as follows. The sequencer takes a noise pass
+of another job of the same context into its second entry once the
+running bin's forward frames are issued, so the new job's results reach
+the peak unit after every result of the old one. The job engine keeps a
+second descriptor, begins the next job when the last bin of the running
+job has been taken, and issues only the new noise pass until the old job
+has ended. The peak unit holds the new job's threshold factor, noise mean
+and threshold in a second record state and moves them into the context's
+state when it takes the old job's end, so the old record is built from
+the old job's state alone and leaves first. A kill of the old job during
+the overlap, from an abort or a timeout, must also reach the new job's
+noise pass and flush the new job, or leave it running, as the
+specification then states. None of this is built, and the kill filter's
+proof, the engine's proof and the scheduler checker would each need a
+second job per context.
 
 
 8. Findings on the Capture Rule

@@ -416,16 +416,24 @@ again later, its context gets the credit back and keeps the turn, because
 priority slots do not move the turn. SLOT_COUNT counts such a bin once
 when the sequencer took it and again when it runs.
 
-A speculative bin of a priority context is not killed, also not for
-another priority context. A job of a second priority context that arrives
-during such a bin waits for the running slot and the speculative bin, and
-starts about two slots after its submission (``top_ax_priority_two``).
+Several priority contexts with a slot ready are served one slot each, in
+context order starting after the last priority context served. A priority
+job that has begun and waits for its first slot goes ahead of that order,
+and of several such jobs the one that began first is served first. Jobs
+begin one at a time, priority contexts first and the lowest context first
+among those waiting, so jobs submitted one after another begin in that
+order. A speculative bin of a priority context is killed for the job of
+another priority context in the same way as a bin of any other context.
+The first of several priority jobs therefore starts within one slot of its
+submission, and each later one at the slot boundary after the first slot
+of the one before it.
+
 A priority job submitted while the last bin of its own context's running
 job is taken begins only once the peak unit has taken that job's end, and
 its noise pass then waits for an empty sequencer. It starts about 2.7
-slots after its submission (``top_ax_priority_queued_start``). Both cases
-miss the one-slot start of the requirements and are listed as known
-failures.
+slots after its submission (``top_ax_priority_queued_start``). This case
+misses the one-slot start of the requirements and is listed as a known
+failure.
 
 Abort ends the running job of the context with ABORTED and writes one
 FLUSHED record for every entry behind it, in queue order. A timeout ends

@@ -465,7 +465,12 @@ and its rerun then transforms its replicas again. A new turn sets the credits to
 whatever was left from an earlier turn. While a priority job is ready the
 slot choice offers only priority work, and a speculative bin of another
 context that the sequencer holds, or takes later, is killed at once and
-gives back its credit. A priority context with work but no slot ready,
+gives back its credit. This includes a bin of another priority context,
+which has no credits to give back. Priority contexts take turns from a
+pointer to the last one served, and a priority job that has begun but
+has no slot yet goes ahead of that turn. A 4 x 4 bit matrix records which
+such job began first, and the oldest one is registered a cycle ahead of
+the slot choice. A priority context with work but no slot ready,
 because its job is being begun, waits behind its last job's commits and
 end, or drains after a discard, holds the slot choice the same way, so
 the sequencer waits empty rather than start another context's slot. At
@@ -480,8 +485,10 @@ no ring room and gets no slot. The kill of a speculative bin is decided
 from the hold a cycle late, so for one cycle after a hold ends a
 speculative bin can still be killed, and it runs again later. After an
 abort followed by a new submission the hold lasts while the flushed
-entries pass the end port one at a time. Records do not change in any of
-these cases.
+entries pass the end port one at a time. While one priority context holds
+the boundary, every speculative bin of another priority context is killed,
+so that context's bins each wait for an empty sequencer until the hold
+ends. Records do not change in any of these cases.
 
 A read error on a bin is taken at once, also while the rerun of a
 discarded bin has not yet committed, because the error's kill cuts only

@@ -40,6 +40,7 @@ module sbk_sched_checker
     input logic                                       seq_busy,
     input logic                                       seq_waiting,
     input logic                                       load,
+    input logic                                       hold,
     input logic          [     CTX_W-1:0]             pick,
     input logic          [       CTX-1:0]             eligible,
     input sbk_ctx_cfg_t  [       CTX-1:0]             cfg,
@@ -593,8 +594,11 @@ module sbk_sched_checker
     end
   end
 
+  logic [CTX-1:0] priority_configured;
+
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
+      priority_configured[c] = cfg[c].high_priority;
       priority_running[c] = cfg[c].high_priority && cfg[c].timeout == '0 && !held[c] &&
                             ring_room[c] && bins_left[c];
     end
@@ -608,6 +612,15 @@ module sbk_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n) held[c] && ring_room[c] |-> !$past(held[c]))
     else $error("sbk_sched: context %0d is held and has ring room", c);
   end
+
+  // Only a priority context that is neither held nor full holds the
+  // boundary
+  assert_hold_owner :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    hold |-> (priority_configured & ~held & ring_room) != '0
+  )
+  else $error("sbk_sched: the boundary is held for a held or full priority context");
 
   // A running priority job with bins left holds the boundary while its next
   // slot is not ready, as while it drains after a discard
@@ -676,6 +689,7 @@ bind sbk_sched sbk_sched_checker u_sched_checker (
     .seq_busy     (slots.busy),
     .seq_waiting  (slots.waiting),
     .load         (load),
+    .hold         (priority_hold),
     .pick         (pick),
     .eligible     (eligible),
     .cfg          (contexts.cfg),

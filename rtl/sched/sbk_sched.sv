@@ -470,6 +470,10 @@ module sbk_sched
   logic                           priority_valid;
   logic [CTX_W-1:0]               priority_pick;
   logic [  CTX-1:0]               priority_waiting;
+  logic [  CTX-1:0]               unserved;
+  logic [  CTX-1:0][     CTX-1:0] unserved_older;
+  logic [  CTX-1:0]               unserved_oldest;
+  logic [  CTX-1:0]               unserved_first;
   logic                           priority_hold;
   logic                           keep_turn;
   logic                           hold_turn;
@@ -484,6 +488,39 @@ module sbk_sched
   logic                           pick_valid;
   logic [CTX_W-1:0]               pick;
 
+  // Priority jobs that have started and wait for their first slot, and
+  // which of them started first. The oldest is registered, so it is a cycle
+  // late, and an engine that has just issued is not ready in that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unserved       <= '0;
+      unserved_older <= '0;
+      unserved_first <= '0;
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (job_start_done[c]) begin
+          unserved[c] <= 1'b1;
+          for (int d = 0; d < CTX; d++) begin
+            unserved_older[d][c] <= unserved[d] && !job_issue[d] && !job_idle[d];
+            unserved_older[c][d] <= 1'b0;
+          end
+        end else if (job_issue[c] || job_idle[c]) begin
+          unserved[c] <= 1'b0;
+        end
+      end
+      unserved_first <= unserved_oldest;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      unserved_oldest[c] = unserved[c] && priority_ctx[c];
+      for (int d = 0; d < CTX; d++) begin
+        if (unserved[d] && priority_ctx[d] && unserved_older[d][c]) unserved_oldest[c] = 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
       eligible[c]     = job_ready[c] && !contexts.held[c] && contexts.ring_room[c];
@@ -493,13 +530,20 @@ module sbk_sched
                         !job_issue_last[c];
     end
 
-    // priority contexts in turn
+    // Priority contexts in turn, except that the oldest priority job still
+    // waiting for its first slot goes first
     priority_valid = 1'b0;
     priority_pick  = '0;
     for (int offset = CTX; offset >= 1; offset--) begin
       if (eligible[priority_last+CTX_W'(offset)] && priority_ctx[priority_last+CTX_W'(offset)]) begin
         priority_valid = 1'b1;
         priority_pick  = priority_last + CTX_W'(offset);
+      end
+    end
+    for (int c = 0; c < CTX; c++) begin
+      if (unserved_first[c] && eligible[c] && priority_ctx[c]) begin
+        priority_valid = 1'b1;
+        priority_pick  = CTX_W'(c);
       end
     end
 
