@@ -385,7 +385,7 @@ software reads it from its result ring.
    * - Use case 3: priority job of a second priority context during the first one's speculative bin, timed against one slot
      - top_ax_priority_two
    * - Use case 3: three priority contexts submitting within one slot beside a backlogged context, each start at the slot boundary after the one before, in submission order, priority contexts in turn
-     - top_ax_priority_three (known failing)
+     - top_ax_priority_three
    * - Throughput lost when a held boundary ends with no slot for the priority job, because its ring fills, records bit-exact
      - top_ax_priority_hold_idle
    * - Next priority job begun during its context's last bins, with an abort at its submission or first slot, a timeout due after the last bin is taken, and no ring entry free for the old job's record
@@ -700,13 +700,10 @@ The figures below were measured by the named test alone
    ============================ ================================================ ======================
    Test                         Measured                                         Target
    ============================ ================================================ ======================
-   top_ax_priority_three        First start 1,054 to 2,114 cycles after the      Within one slot, in
+   top_ax_priority_three        First start 1,054 to 2,126 cycles after the      Within one slot, in
                                 first submission. Later starts at the next       submission order
-                                boundary, 3,905 to 4,167 cycles after the start
-                                before, with no slot between. Starts in context
-                                order, so the first job submitted started 8,612
-                                to 10,448 cycles after its submission (known
-                                failing)
+                                boundary, 4,167 cycles after the start before,
+                                with no slot between, in submission order
    top_ax_priority_two          2,114 cycles after the submission in each of     Within one slot
                                 four rounds
    top_ax_priority_hold_idle    1,250 to 1,255 idle FFT cycles and 2,134 to      None stated

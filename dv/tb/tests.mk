@@ -93,10 +93,6 @@ $(eval $(call top_test,priority_overlap,ax,priority_overlap,143,SBK_LAYOUT_SIZE)
 # noise pass then waits for an empty sequencer.
 KNOWN_FAILING += top_ax_priority_queued_start
 
-# Priority jobs waiting together start in context order, not in the order
-# of their submissions, so the first one submitted can wait three slots.
-KNOWN_FAILING += top_ax_priority_three
-
 # The next priority job takes its first slot only after its context's last
 # bin has committed, so the abort round finds no overlap to abort.
 KNOWN_FAILING += top_ax_priority_overlap
