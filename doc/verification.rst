@@ -700,7 +700,7 @@ The figures below were measured by the named test alone
    ============================ ================================================ ======================
    Test                         Measured                                         Target
    ============================ ================================================ ======================
-   top_ax_priority_three        First start 1,054 to 2,126 cycles after the      Within one slot, in
+   top_ax_priority_three        First start 1,054 to 2,114 cycles after the      Within one slot, in
                                 first submission. Later starts at the next       submission order
                                 boundary, 4,167 cycles after the start before,
                                 with no slot between, in submission order
