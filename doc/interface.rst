@@ -420,9 +420,11 @@ Several priority contexts with a slot ready are served one slot each, in
 context order starting after the last priority context served. A priority
 job that has begun and waits for its first slot goes ahead of that order,
 and of several such jobs the one that began first is served first. Jobs
-begin one at a time, priority contexts first and the lowest context first
-among those waiting, so jobs submitted one after another begin in that
-order. A speculative bin of a priority context is killed for the job of
+begin one at a time in 5 cycles each, priority contexts first and the
+lowest context first among those waiting. A job of a context with no
+running job therefore begins within 20 cycles of its acceptance, and
+priority jobs accepted further apart than that begin in the order of their
+submissions. A speculative bin of a priority context is killed for the job of
 another priority context in the same way as a bin of any other context.
 The first of several priority jobs therefore starts within one slot of its
 submission, and each later one at the slot boundary after the first slot

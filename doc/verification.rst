@@ -1013,8 +1013,9 @@ together.
                                pending, no command on offer and no work     k-induction
                                alive at or above its failing bin            depth 4
    formal_sched_job_issue      A slot is offered only with no kill pending  bitwuzla,    Unbounded           161 s
-                               and within the job's bins, and the last-bin  k-induction
-                               flag names the last bin                      depth 4
+                               and within the job's bins, never in the      k-induction
+                               cycle of the engine's own kill pulse, and    depth 4
+                               the last-bin flag names the last bin
    formal_sched_job_commit     Bins commit after the noise pass, in index   bitwuzla,    Unbounded           154 s
                                order and once each, and the record's fail   k-induction
                                bin is the number of bins committed          depth 4

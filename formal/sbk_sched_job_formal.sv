@@ -438,6 +438,8 @@ module sbk_sched_job_formal
 `ifdef CHECK_ISSUE
       // A slot is offered only with no kill pending and within the job's bins
       if (ready) assert (!kill_req && (issue_noise || issue_bin < desc.bin_count));
+      // and never in the cycle of the engine's own kill pulse
+      if (kill_pulse) assert (!ready);
       if (ready) assert (issue_last == (!issue_noise && issue_bin == desc.bin_count - BIN_W'(1)));
 `endif
     end

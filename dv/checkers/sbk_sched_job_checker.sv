@@ -15,6 +15,8 @@ module sbk_sched_job_checker
     input logic                    stop,
     input logic                    offer_pending,
     input logic                    kill_req,
+    input logic                    kill_grant,
+    input logic                    issue,
     input logic                    end_req,
     input sbk_status_e             end_status,
     input logic        [BIN_W-1:0] end_fail_bin,
@@ -70,6 +72,16 @@ module sbk_sched_job_checker
     );
 
   // ===========================================================================
+  // Kill pulse
+  // ===========================================================================
+
+  // The kill pulse leaves a cycle after its grant, and the kill filter's
+  // proof assumes that the context issues no slot in that cycle
+  assert_no_issue_at_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_grant |=> !issue)
+  else $error("sbk_sched_job: slot issued in the cycle of its own kill pulse");
+
+  // ===========================================================================
   // Stop bound
   // ===========================================================================
 
@@ -105,6 +117,8 @@ bind sbk_sched_job sbk_sched_job_checker u_job_checker (
     .stop         (stop),
     .offer_pending(offer_pending),
     .kill_req     (kill_req),
+    .kill_grant   (kill_grant),
+    .issue        (issue),
     .end_req      (end_req),
     .end_status   (end_status),
     .end_fail_bin (end_fail_bin),
