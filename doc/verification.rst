@@ -684,8 +684,9 @@ enters an empty sequencer and takes about 4,170 cycles, so
 A later start must come at the slot boundary after the start before it, or
 after its own submission when that is later, and any slot taken in between
 must be killed and run again. Jobs that wait for the same boundary start
-in the order of their submissions, checked where the SUBMIT writes are at
-least 256 cycles apart so that each job has begun.
+in the order of their submissions, checked where the SUBMIT writes are
+more than 20 cycles apart, the spread within which the interface
+specification lets jobs begin in either order.
 
 ``top_ax_priority_hold_idle`` counts the idle FFT cycles from the cycle in
 which the sequencer takes the first job's last bin to the first FFT beat of

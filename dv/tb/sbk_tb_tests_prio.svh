@@ -76,7 +76,7 @@
   task automatic test_priority_three();
     localparam int ROUNDS       = 4;
     localparam int BINS         = 2;
-    localparam int BEGIN_MARGIN = 256;
+    localparam int BEGIN_SPREAD = 20;
     int              normal;
     int              urgent[3];
     int              order[3];
@@ -187,11 +187,11 @@
       end
 
       // Jobs waiting for their first slot go in the order in which they
-      // began. A begin is taken to follow its SUBMIT within BEGIN_MARGIN
-      // cycles, so only submissions at least that far apart are ordered.
+      // began, which follows the submissions when they are accepted more
+      // than BEGIN_SPREAD cycles apart
       foreach (jobs[a])
         foreach (jobs[b])
-          if (setup[b] >= setup[a] + BEGIN_MARGIN && setup[b] < started[order[0]] && started[b] < started[a]) begin
+          if (setup[b] > setup[a] + BEGIN_SPREAD && setup[b] < started[order[0]] && started[b] < started[a]) begin
             `SBK_ERROR(("priority_three: round %0d, ctx %0d submitted %0d cycles before ctx %0d and both waited for a slot, but it started %0d cycles later",
                         r, urgent[a], setup[b] - setup[a], urgent[b], started[a] - started[b]));
             late++;
