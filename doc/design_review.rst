@@ -496,19 +496,13 @@ known failure.
        ``top_ax_priority_queued`` checks only that no other slot is kept.
      - High
      - Not fixed. In ``top_ax_priority_queued_start`` (seed 98) the last
-       bin is taken at cycle T, the sequencer empties at T + 6,278, the
-       bin commits at T + 8,408, the peak unit takes the end at
-       T + 8,411 and the noise pass is taken at T + 8,419, against a
-       3,081-cycle slot. A noise pass taken into the empty sequencer
-       would still come 2 slots late, so the fix needs all of the
-       following. The sequencer takes the noise pass into its second
-       entry once the running bin's forward frames are issued. The job
-       engine holds the next job's descriptor and issues its noise pass
-       while the last job's bins commit. The peak unit keeps the ending
-       job's record state apart from the new job's noise mean and
-       threshold until the end is taken. The kill filter and the peak
-       unit match kills and results of both jobs of the context. See the
-       rule below the table.
+       bin is taken at cycle T behind bin 0, bin 0's last frame starts and
+       frees the sequencer's second entry at T + 3,139, the sequencer
+       empties at T + 6,278, the bin commits at T + 8,408, the peak unit
+       takes the end at T + 8,411 and the noise pass is taken at
+       T + 8,419, against a 3,081-cycle slot. Since no entry is free
+       before T + 3,139, the noise pass can start within one slot only if
+       it takes the place of the last bin. See the rule below the table.
      - ``top_ax_priority_queued_start`` (known failing)
    * - R6-3
      - The terms ``!held`` and ``ring_room`` that keep a held or full
@@ -607,22 +601,27 @@ boundary.
 
 R6-2 needs a job of a context to start while that context's last job
 still runs, which no part of the scheduler or the peak unit allows today.
-The rule proposed for it is as follows. The sequencer takes a noise pass
-of another job of the same context into its second entry once the
-running bin's forward frames are issued, so the new job's results reach
-the peak unit after every result of the old one. The job engine keeps a
-second descriptor, begins the next job when the last bin of the running
-job has been taken, and issues only the new noise pass until the old job
-has ended. The peak unit holds the new job's threshold factor, noise mean
-and threshold in a second record state and moves them into the context's
-state when it takes the old job's end, so the old record is built from
-the old job's state alone and leaves first. A kill of the old job during
-the overlap, from an abort or a timeout, must also reach the new job's
-noise pass and flush the new job, or leave it running, as the
-specification then states. None of this is built, and the kill filter's
-proof, the engine's proof and the scheduler checker would each need a
-second job per context.
-
+The measured case rules out the simpler orders. A noise pass taken behind
+the last bin, once a sequencer entry is free, comes 58 cycles late at
+best, and one that waits for the last bin's commit comes 2.7 slots late.
+The rule proposed is therefore that the new job's noise pass kills the
+old job's last bin while it waits in the sequencer, as a priority job
+kills any speculative bin, and takes its entry behind the running bin.
+The old job's last bin then runs again after the noise pass, and the new
+job's bins follow the old job's end. This needs four changes. The
+sequencer takes a noise pass of another job into its second entry and
+holds its noise-code frame until the running bin's last inverse frame
+has read the data half of the code-spectrum store. The job engine keeps
+the next job's descriptor and issues its noise pass before the old job's
+rerun. The peak unit takes the new job's noise result into a second
+record state (threshold factor, noise mean and threshold) while the old
+job's list and counts go on in the first, and moves it into the first
+when it takes the old job's end, so the old record is built from the old
+job's state alone and leaves first. The kill filter and the peak unit
+match kills and results of both jobs of the context, and an abort or a
+timeout during the overlap ends the old job and flushes the new one. None
+of this is built. The kill filter's proof, the engine's proof and the
+scheduler checker would each need a second job per context.
 
 8. Findings on the Capture Rule
 ===============================
