@@ -470,6 +470,10 @@ module sbk_sched
   logic                           priority_valid;
   logic [CTX_W-1:0]               priority_pick;
   logic [  CTX-1:0]               priority_waiting;
+  logic [  CTX-1:0]               unserved;
+  logic [  CTX-1:0][     CTX-1:0] unserved_older;
+  logic [  CTX-1:0]               unserved_oldest;
+  logic [  CTX-1:0]               unserved_first;
   logic                           priority_hold;
   logic                           keep_turn;
   logic                           hold_turn;
@@ -484,6 +488,39 @@ module sbk_sched
   logic                           pick_valid;
   logic [CTX_W-1:0]               pick;
 
+  // Priority jobs that have started and wait for their first slot, and
+  // which of them started first. The oldest is registered, so it is a cycle
+  // late, and an engine that has just issued is not ready in that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unserved       <= '0;
+      unserved_older <= '0;
+      unserved_first <= '0;
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (job_start_done[c]) begin
+          unserved[c] <= 1'b1;
+          for (int d = 0; d < CTX; d++) begin
+            unserved_older[d][c] <= unserved[d] && !job_issue[d] && !job_idle[d];
+            unserved_older[c][d] <= 1'b0;
+          end
+        end else if (job_issue[c] || job_idle[c]) begin
+          unserved[c] <= 1'b0;
+        end
+      end
+      unserved_first <= unserved_oldest;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      unserved_oldest[c] = unserved[c] && priority_ctx[c];
+      for (int d = 0; d < CTX; d++) begin
+        if (unserved[d] && priority_ctx[d] && unserved_older[d][c]) unserved_oldest[c] = 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
       eligible[c]     = job_ready[c] && !contexts.held[c] && contexts.ring_room[c];
@@ -493,13 +530,20 @@ module sbk_sched
                         !job_issue_last[c];
     end
 
-    // priority contexts in turn
+    // Priority contexts in turn, except that the oldest priority job still
+    // waiting for its first slot goes first
     priority_valid = 1'b0;
     priority_pick  = '0;
     for (int offset = CTX; offset >= 1; offset--) begin
       if (eligible[priority_last+CTX_W'(offset)] && priority_ctx[priority_last+CTX_W'(offset)]) begin
         priority_valid = 1'b1;
         priority_pick  = priority_last + CTX_W'(offset);
+      end
+    end
+    for (int c = 0; c < CTX; c++) begin
+      if (unserved_first[c] && eligible[c] && priority_ctx[c]) begin
+        priority_valid = 1'b1;
+        priority_pick  = CTX_W'(c);
       end
     end
 
@@ -655,20 +699,23 @@ module sbk_sched
   // Preemption
   // ===========================================================================
 
-  // A priority job waiting behind a speculative bin kills that bin, which
-  // runs again on its context's next turn. This also holds while the
-  // priority job is still being begun.
+  // A priority job waiting behind a speculative bin of another context
+  // kills that bin, also when that context has priority. The bin runs again
+  // on its context's next turn. This also holds while the priority job is
+  // still being begun.
   // The priority job is seen a cycle late here, which keeps the engines'
   // ready logic out of their kill logic.
-  logic priority_seen;
+  logic [CTX-1:0] priority_seen;
+  logic [CTX-1:0] speculative_ctx;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) priority_seen <= 1'b0;
-    else priority_seen <= priority_valid || priority_hold;
+    if (!rst_n) priority_seen <= '0;
+    else priority_seen <= (eligible & priority_ctx) | priority_waiting;
   end
 
-  assign preempt_fire = slots.waiting && !slots.valid && !preempt_done && priority_seen &&
-                        !priority_ctx[last_tag.ctx] && !last_tag.noise &&
+  assign speculative_ctx = CTX'(1) << last_tag.ctx;
+  assign preempt_fire = slots.waiting && !slots.valid && !preempt_done &&
+                        (priority_seen & ~speculative_ctx) != '0 && !last_tag.noise &&
                         job_steady[last_tag.ctx] && last_tag.job == job_number[last_tag.ctx];
 
   always_ff @(posedge clk) begin
@@ -731,7 +778,7 @@ module sbk_sched
           credits[c] <= keep_turn ? kept_spent[c] : turn_spent[c];
         end else if (new_turn && turn == CTX_W'(c)) begin
           credits[c] <= '0;
-        end else if (job_preempt[c] && credits[c] < CREDIT_W'(weight[c])) begin
+        end else if (job_preempt[c] && !priority_ctx[c] && credits[c] < CREDIT_W'(weight[c])) begin
           credits[c] <= credits[c] + CREDIT_W'(1);
         end
 
