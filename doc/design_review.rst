@@ -626,7 +626,122 @@ timeout during the overlap ends the old job and flushes the new one. None
 of this is built. The kill filter's proof, the engine's proof and the
 scheduler checker would each need a second job per context.
 
-8. Findings on the Capture Rule
+8. Findings on the Priority Slot Change
+=======================================
+
+The slot choice was changed so that a priority job kills the speculative
+bin of any other context, priority contexts included, and so that a
+priority job that has begun and has had no slot yet is served ahead of the
+turn among priority contexts, the earliest begun first (R6-4). A reviewer
+who took no part in the change worked cases through the scheduler and its
+checkers cycle by cycle and ran the top-level tests named below. The
+change was not modified. The fixes below are proposals.
+
+.. list-table:: Findings on the priority slot change
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R8-1
+     - A begun priority job whose context has a full ring stays in
+       ``unserved`` and stays the oldest, because the flag clears only on
+       the job's first slot or when its engine is idle. ``unserved_first``
+       then names a context that is not eligible, and a later begun
+       priority job falls back to the turn. In the test, context 0's
+       second job waits behind a full one-entry ring, contexts 2 and 3
+       run backlogged priority jobs, and context 1's job 0 is submitted.
+       At the next boundary the slot goes to context 3 (bin 2) with
+       ``eligible`` = 1110, ``unserved`` = 0011 and ``unserved_first`` =
+       0001, and context 1 starts 10,122 cycles after its submission,
+       where slots of alternating priority contexts come about 5,190
+       cycles apart. One round in four fails while the ring is full,
+       because the case needs the turn to stand before the other running
+       context, and no round fails once context 0's ring is read. By
+       reasoning, a held context (ring write error) and a job aborted
+       before its first slot whose end waits for ring room act the same
+       way.
+     - Medium
+     - Count an older job in ``unserved_oldest`` only while it can be
+       served, ``unserved[d] && priority_ctx[d] && job_more[d] &&
+       !contexts.held[d] && contexts.ring_room[d] &&
+       unserved_older[d][c]``. ``job_more`` falls at an abort. The
+       scheduler checker should also assert that a load made while a
+       begun, unserved priority job is eligible serves such a job.
+     - ``top_ax_priority_blocked_oldest`` (known failing), a trace of
+       ``unserved``, ``unserved_first``, ``eligible`` and ``pick`` at
+       every load of that test
+   * - R8-2
+     - ``assert_priority_running`` clears a context's bins left when the
+       sequencer takes its last bin. A priority context's last bin can
+       now be killed as a speculative bin for another priority context,
+       or killed again after it is taken while its engine drains, and it
+       then runs again. Until the rerun is taken the assertion no longer
+       requires the hold for that context, although the scheduler still
+       holds. ``top_ax_priority_last_kill`` reaches the kill in every
+       round, but all its contexts have priority, so the assertion could
+       not fire there. A probe of ``top_ax_priority_three`` counted no
+       such kill.
+     - Low
+     - Set bins left again on a kill of the context that is not a
+       whole-job kill, unless the job is stopped.
+     - None, found by reasoning
+   * - R8-3
+     - ``assert_hold_owner`` requires only that some priority context is
+       neither held nor full. With a second priority context configured,
+       even an idle one, the assertion cannot see a held or full context
+       holding the boundary, so it catches the loss of the ``!held`` or
+       ``ring_room`` term only when one priority context is configured.
+     - Low
+     - Require that such a context also has work, from the checker's own
+       unbegun count, ``unserved`` flag or bins left.
+     - None, found by reasoning
+   * - R8-4
+     - Two priority contexts with backlogged jobs alternate, and each slot
+       enters an empty sequencer, so slots come about 5,190 cycles apart
+       against 3,081 cycles for consecutive bins of one job. Units
+       section 7 lists the throughput lost to the hold but not this case,
+       which predates the change.
+     - Low
+     - State the cost in units section 7.
+     - Trace of ``top_ax_priority_blocked_oldest``
+
+The reviewer also worked through and found sound a priority job on each
+context while another context's speculative bin is the last of its job,
+which is killed, runs again and, for a normal context, gets its credit
+back (``top_ax_priority_last_kill`` with priority contexts, 2,114 cycles
+to each start, and 6,279 cycles on a copy of the scheduler that never
+kills a priority context's bin), two and three priority jobs arriving
+within one slot, a second submission during the first one's noise pass,
+which goes ahead of the first job's bin 0 because no bin enters behind a
+noise pass, a submission in the cycle of another priority context's kill,
+which is ordered by its begin like any other and cannot kill the same bin
+twice because of ``preempt_done``, an abort of a job that holds the
+boundary or for which a bin was killed, which ends the hold in the next
+cycle, a timeout, which applies only after a first slot, a full ring or
+ring error of the killed or of the waiting context, the oldest-first flags
+across an abort before the first slot (R8-1 apart), a core reset and a
+flush, two jobs beginning in one cycle, which the one-at-a-time begin
+rules out, and the credits and deficit round robin of the normal contexts,
+which see the change only when a priority context is configured.
+``assert_held_room`` follows the registers' one-cycle lag, and
+``assert_no_issue_at_kill`` holds by construction, because the engine
+stays draining until the cycle after its grant, so neither can fail on
+legal behaviour. Whether their antecedents occur in the tests was not
+counted. ``top_ax_share``, ``top_ax_share_rotated``,
+``top_ax_share_hold``, ``top_ax_priority``, ``top_ax_priority_two``,
+``top_ax_priority_three``, ``top_ax_priority_ring_error`` and
+``top_ax_priority_last_kill`` pass on this revision. On a copy of the
+scheduler with the fix of R8-1, ``top_ax_priority_blocked_oldest`` passes
+with no bin kept in any round, and ``top_ax_priority``,
+``top_ax_priority_two``, ``top_ax_priority_three``,
+``top_ax_priority_hold_idle``, ``top_ax_priority_ring_error`` and
+``top_ax_priority_ring_full`` still pass.
+
+9. Findings on the Capture Rule
 ===============================
 
 A proof of the receiver's snapshot slots showed that a release could free

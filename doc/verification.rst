@@ -447,6 +447,10 @@ software reads it from its result ring.
      - top_ax_priority_overlap (known failing)
    * - A held priority context and a priority context with a full ring that is not read, the other contexts kept getting slots
      - top_ax_priority_ring_error, top_ax_priority_ring_full
+   * - A begun priority job that waits for its first slot goes ahead of two backlogged priority contexts while an older begun priority job cannot issue behind a full ring, and again once that ring is read
+     - top_ax_priority_blocked_oldest (known failing)
+   * - Use case 3: priority job on each context while another priority context's last bin waits in the sequencer, the last bin killed and run again, the start timed against one slot
+     - top_ax_priority_last_kill
    * - Priority job and abort while a context of weight 1 holds an early turn
      - top_ax_priority_early_turn
    * - Use case 3: isolation under abort, timeout, read error and retries, other contexts equal to solo runs
@@ -759,20 +763,27 @@ The figures below were measured by the named test alone
 
 .. table:: Priority start figures
 
-   ============================ ================================================ ======================
-   Test                         Measured                                         Target
-   ============================ ================================================ ======================
-   top_ax_priority_three        First start 1,054 to 2,114 cycles after the      Within one slot, in
-                                first submission. Later starts at the next       submission order
-                                boundary, 4,167 cycles after the start before,
-                                with no slot between, in submission order
-   top_ax_priority_two          2,114 cycles after the submission in each of     Within one slot
-                                four rounds
-   top_ax_priority_hold_idle    1,250 to 1,255 idle FFT cycles and 2,134 to      None stated
-                                2,139 empty sequencer cycles per held boundary,
-                                the boundary held 8,405 to 8,410 cycles until
-                                the last bin committed
-   ============================ ================================================ ======================
+   ================================ ================================================ ======================
+   Test                             Measured                                         Target
+   ================================ ================================================ ======================
+   top_ax_priority_three            First start 1,054 to 2,114 cycles after the      Within one slot, in
+                                    first submission. Later starts at the next       submission order
+                                    boundary, 4,167 cycles after the start before,
+                                    with no slot between, in submission order
+   top_ax_priority_two              2,114 cycles after the submission in each of     Within one slot
+                                    four rounds
+   top_ax_priority_hold_idle        1,250 to 1,255 idle FFT cycles and 2,134 to      None stated
+                                    2,139 empty sequencer cycles per held boundary,
+                                    the boundary held 8,405 to 8,410 cycles until
+                                    the last bin committed
+   top_ax_priority_last_kill        2,114 cycles after the submission in each of     Within one slot
+                                    eight rounds, the other priority context's
+                                    last bin killed and run again
+   top_ax_priority_blocked_oldest   10,122 cycles after the submission, with a       Ahead of the turn
+                                    bin of another priority context kept before
+                                    it, in one of four rounds behind a blocked
+                                    older job (known failing)
+   ================================ ================================================ ======================
 
 6. Mutants
 ==========

@@ -114,6 +114,8 @@ class sbk_test_runner;
       "priority_three":  test_priority_three();
       "priority_hold_idle": test_priority_hold_idle();
       "priority_overlap": test_priority_overlap();
+      "priority_blocked_oldest": test_priority_blocked_oldest();
+      "priority_last_kill": test_priority_last_kill();
       "priority_ring_full": test_priority_ring_full();
       "priority_early_turn": test_priority_early_turn();
       "isolation_abort": test_isolation("abort");

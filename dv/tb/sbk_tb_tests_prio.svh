@@ -588,3 +588,193 @@
     if (matched_records(other) == 0)
       `SBK_ERROR(("priority_overlap: ctx %0d has no record equal to the model", other));
   endtask
+
+  // ===========================================================================
+  // Oldest unserved priority job that cannot issue
+  // ===========================================================================
+
+  // Priority context X has a one-entry ring that is not read, and its second
+  // job has begun and waits for a first slot that it cannot take. Priority
+  // contexts C and D run backlogged jobs and take slots in turn. Priority
+  // context B then submits a one-bin job in each round, at a random point of
+  // a slot. B's job has begun and waits for its first slot, so it goes ahead
+  // of the turn among C and D, and no bin of another context may be kept
+  // between B's begin and its first slot. A noise pass is let through,
+  // because it is the first slot of a job that may have begun before B's.
+  // The same rounds run again once X's ring has been read and its jobs have
+  // ended.
+  task automatic test_priority_blocked_oldest();
+    localparam int ROUNDS       = 4;
+    localparam int BEGIN_MARGIN = 256;
+    int              order[CTX];
+    int              blocked;
+    int              urgent;
+    int              runners[2];
+    int              late[2];
+    int              kept;
+    sbk_job          filler;
+    sbk_job          stuck;
+    sbk_job          job;
+    sbk_job          round_jobs[$];
+    bit   [15:0]     head;
+    bit   [15:0]     empty_head;
+    longint unsigned began;
+    longint unsigned setup;
+    longint unsigned started;
+
+    if (!offload) $fatal(1, "priority_blocked_oldest runs in the offload build");
+    load_l5();
+    foreach (order[c]) order[c] = c;
+    order.shuffle();
+    blocked    = order[0];
+    urgent     = order[1];
+    runners[0] = order[2];
+    runners[1] = order[3];
+    foreach (order[c]) set_setup(c, 1, 1'b1);
+    $display("[%0t] priority_blocked_oldest: blocked ctx %0d, urgent ctx %0d, running ctx %0d and %0d", $time,
+             blocked, urgent, runners[0], runners[1]);
+
+    // one-entry ring of X filled by its first record
+    env.rings.setup(blocked, env.rings.base[blocked], 0);
+    env.rings.reading[blocked] = 1'b0;
+    empty_head = env.rings.head[blocked];
+    filler = short_job("priority_blocked_oldest_filler", blocked, 1, 2, 1'b1);
+    stuck  = short_job("priority_blocked_oldest_stuck", blocked, 1, 2, 1'b1);
+    env.submit_job(filler);
+    env.submit_job(stuck);
+    began = sbk_hub::core_cycle;
+    do begin
+      sched_cycles(200);
+      env.rings.read_head(blocked, head);
+      if (sbk_hub::core_cycle - began > 2000000) $fatal(1, "priority_blocked_oldest: the ring of ctx %0d never filled", blocked);
+    end while (head == empty_head);
+
+    // backlogged priority contexts
+    refill_bins  = 6;
+    refill_k     = 2;
+    refill_pilot = 1'b1;
+    foreach (runners[r]) begin
+      for (int n = 0; n < 2; n++)
+        submit_counted(short_job($sformatf("priority_blocked_oldest_c%0d_%0d", runners[r], n), runners[r],
+                                 refill_bins, refill_k, refill_pilot));
+      refill[runners[r]] = 1'b1;
+    end
+    start_reader();
+    sched_cycles(20000);
+    if (first_slot_index(blocked, stuck.number) >= 0)
+      $fatal(1, "priority_blocked_oldest: ctx %0d job %0d took a slot with its ring full", blocked, stuck.number);
+
+    foreach (late[phase]) begin
+      late[phase] = 0;
+      if (phase == 1) begin
+        env.rings.reading[blocked] = 1'b1;
+        round_jobs = '{filler, stuck};
+        wait_matched(round_jobs, 2000000, "the blocked context's jobs");
+      end
+      for (int r = 0; r < ROUNDS; r++) begin
+        sched_cycles($urandom_range(6000, 0));
+        job = short_job($sformatf("priority_blocked_oldest_urgent_%0d_%0d", phase, r), urgent, 1, 2, 1'b1);
+        env.write_descriptor(urgent, job.cfg);
+        submit_staged(job, setup);
+        wait_first_slot(urgent, job.number, 2000000, started);
+        kept = 0;
+        foreach (sbk_hub::slots[i])
+          if (sbk_hub::slots[i].cycle > setup + BEGIN_MARGIN && sbk_hub::slots[i].cycle < started
+              && !sbk_hub::slots[i].tag.noise && !slot_run_again(i))
+            kept++;
+        $display("[%0t] priority_blocked_oldest: %s, round %0d, ctx %0d job %0d first slot %0d cycles after its submission, %0d bins of other contexts kept before it",
+                 $time, (phase == 0) ? "ctx blocked" : "ctx read", r, urgent, job.number, started - setup, kept);
+        if (kept != 0) begin
+          `SBK_ERROR(("priority_blocked_oldest: %s, round %0d, %0d bins of other priority contexts were kept while ctx %0d job %0d had begun and waited for its first slot",
+                      (phase == 0) ? "ctx blocked" : "ctx read", r, kept, urgent, job.number));
+          show_slots(setup, started);
+          late[phase]++;
+        end
+        round_jobs = '{job};
+        wait_matched(round_jobs, 2000000, "the urgent job");
+        checks++;
+      end
+    end
+    $display("[%0t] priority_blocked_oldest: %0d late starts of %0d with ctx %0d blocked, %0d of %0d once it was read",
+             $time, late[0], ROUNDS, blocked, late[1], ROUNDS);
+    stop_reader();
+  endtask
+
+  // ===========================================================================
+  // Priority kill of another priority context's last bin
+  // ===========================================================================
+
+  // Every context has the priority bit. In each round one context runs a
+  // two-bin job, and once the sequencer has taken its last bin behind bin 0,
+  // another context submits a one-bin job. The new job must start within
+  // one slot of its submission with no slot kept in between, the last bin
+  // must have been killed and run again, and both records must equal the
+  // model. Each context submits in turn against two other contexts.
+  task automatic test_priority_last_kill();
+    localparam int ROUNDS = 8;
+    int              urgent;
+    int              running_ctx;
+    int              index;
+    int              kept;
+    int              late;
+    sbk_job          running;
+    sbk_job          job;
+    sbk_job          round_jobs[$];
+    longint unsigned slot_time;
+    longint unsigned setup;
+    longint unsigned started;
+    longint unsigned began;
+
+    if (!offload) $fatal(1, "priority_last_kill runs in the offload build");
+    load_l5();
+    for (int c = 0; c < CTX; c++) set_setup(c, 1, 1'b1);
+    start_reader();
+
+    late = 0;
+    for (int r = 0; r < ROUNDS; r++) begin
+      urgent      = r % CTX;
+      running_ctx = (urgent + 1 + r / CTX) % CTX;
+      running     = short_job($sformatf("priority_last_kill_running_%0d", r), running_ctx, 2, 2, 1'b1);
+      job         = short_job($sformatf("priority_last_kill_urgent_%0d", r), urgent, 1, 2, 1'b1);
+      env.write_descriptor(urgent, job.cfg);
+      env.submit_job(running);
+
+      // the last bin taken behind bin 0
+      began = sbk_hub::core_cycle;
+      while (!(speculative_now() && sbk_hub::slots[$].tag.ctx == 2'(running_ctx)
+               && sbk_hub::slots[$].tag.job == 8'(running.number) && sbk_hub::slots[$].tag.bin == 1)) begin
+        @(posedge env.sys.core_clk);
+        if (sbk_hub::core_cycle - began > 2000000)
+          $fatal(1, "priority_last_kill: ctx %0d job %0d never took its last bin behind bin 0", running_ctx,
+                 running.number);
+      end
+      index = sbk_hub::slots.size() - 1;
+      submit_staged(job, setup);
+      wait_first_slot(urgent, job.number, 2000000, started);
+      slot_time = first_slot_cycle_of_bin(running_ctx, running.number, 1)
+                - first_slot_cycle_of_bin(running_ctx, running.number, 0);
+      round_jobs = '{running, job};
+      wait_matched(round_jobs, 2000000, "the round's jobs");
+
+      kept = 0;
+      foreach (sbk_hub::slots[i])
+        if (sbk_hub::slots[i].cycle > setup && sbk_hub::slots[i].cycle < started && !slot_run_again(i)) kept++;
+      $display("[%0t] priority_last_kill: round %0d, ctx %0d job %0d first slot %0d cycles after its submission, last bin of ctx %0d %s, %0d slots kept between, one slot %0d",
+               $time, r, urgent, job.number, started - setup, running_ctx,
+               slot_run_again(index) ? "run again" : "kept", kept, slot_time);
+      if (!slot_run_again(index) || kept != 0 || started - setup > slot_time) begin
+        `SBK_ERROR(("priority_last_kill: round %0d, ctx %0d job %0d started %0d cycles after its submission with %0d slots kept between, one slot is %0d",
+                    r, urgent, job.number, started - setup, kept, slot_time));
+        show_slots(setup, started);
+        late++;
+      end
+
+      foreach (round_jobs[j])
+        if (round_jobs[j].got[0][19:16] != STATUS_OK)
+          `SBK_ERROR(("priority_last_kill: round %0d, ctx %0d job %0d ended with status %0d", r, round_jobs[j].ctx,
+                      round_jobs[j].number, round_jobs[j].got[0][19:16]));
+      checks++;
+    end
+    $display("[%0t] priority_last_kill: %0d late starts in %0d", $time, late, ROUNDS);
+    stop_reader();
+  endtask

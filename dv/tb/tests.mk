@@ -86,6 +86,8 @@ $(eval $(call top_test,priority_ring_full,ax,priority_ring_full,104,SBK_LAYOUT_S
 $(eval $(call top_test,priority_three,ax,priority_three,141,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,priority_hold_idle,ax,priority_hold_idle,142,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,priority_overlap,ax,priority_overlap,143,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_blocked_oldest,ax,priority_blocked_oldest,161,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,priority_last_kill,ax,priority_last_kill,162,SBK_LAYOUT_SIZE))
 
 # A priority job queued behind its context's last bin starts about 2.7 slots
 # after submission (8,418 to 8,426 cycles against 3,081-cycle bins), because
@@ -96,6 +98,12 @@ KNOWN_FAILING += top_ax_priority_queued_start
 # The next priority job takes its first slot only after its context's last
 # bin has committed, so the abort round finds no overlap to abort.
 KNOWN_FAILING += top_ax_priority_overlap
+
+# A begun priority job of a held context, or of one whose ring is full,
+# stays the oldest unserved job, so a later priority job loses its place
+# ahead of the turn and can wait a slot behind another priority context's
+# bin.
+KNOWN_FAILING += top_ax_priority_blocked_oldest
 
 
 # Registers, rings and interrupts

@@ -203,12 +203,12 @@ Simulation uses the project's own behavioural models of the macros in
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four_full`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
 | Priority job queued behind its own context | A priority job submitted as the last bin of its context's running job is taken starts its first slot 8,418 to 8,426 cycles after submission, against 3,081-cycle bins, about 2.7 slots (`top_ax_priority_queued_start`, known failing). It begins only once the peak unit has taken the old job's end, and its noise pass then waits for an empty sequencer. The fix needs a second record state in the peak unit (`doc/design_review.rst` R6-2) |
-| Second priority context | A priority context's speculative bin is not killed for another priority context, so the second one's job starts 6,274 to 6,279 cycles after submission, about two slots (`top_ax_priority_two`, known failing, R6-4) |
+| Oldest priority job that cannot issue | A begun priority job whose ring is full or held, or that was aborted before its first slot and waits for ring room, stays the oldest job waiting for a first slot. A later begun priority job then takes the turn among priority contexts instead of going ahead of it, and in one round of four it starts a slot late (10,122 cycles after submission, `top_ax_priority_blocked_oldest`, known failing, `doc/design_review.rst` R8-1) |
 | Priority hold checks | The scheduler checker does not assert the hold for a running priority job with bins left (R6-8), the `!held` term of the hold duplicates the ring-room term so no test can catch its removal alone (R6-3), and the throughput lost when a held boundary ends with no slot for the priority job is documented only (R6-5) |
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill every third cycle from 36 cycles before to 3 after the discard (every cycle to 4 after in `top_ax_kill_own_context_sweep` of `make acceptance`). An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
 | Kill filter proof | The proof of one context is unbounded but its slot model stamps no number in the first cycle of a discard's fence, which the scheduler can do, and the four-context task is bounded at 12 cycles (`doc/verification.rst` section 7.3) |
 | Sequencer waits reached by one test each | The window interlock holds a write only when the combiner reads slower than 12 cycles a phase at W = 256, which `top_ax_interlock_window` alone reaches. The full-code-space term of the interlock (`!frame.full`) cannot be reached at the top level, because a full-code-space write follows its own header, which waits for `read_all`, and removing it passes every test. Removing the full-code-space header wait leaves every record bit-exact and is reported only by the sequencer checker's `assert_header_after_read_all` |
-| Capture rule checks | The one core cycle in which a front-end reset request has arrived but the link still reads as linked is checked only by the slot proof and an assertion, and the one wait state of a capture refused for its partition is documented but not measured by a test (`doc/design_review.rst` section 8) |
+| Capture rule checks | The one core cycle in which a front-end reset request has arrived but the link still reads as linked is checked only by the slot proof and an assertion, and the one wait state of a capture refused for its partition is documented but not measured by a test (`doc/design_review.rst` section 9) |
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
 | Proof depth | The AXI reader's beat order is bounded at 28 cycles, because its induction with the sample-accounting invariants does not finish in the proof's time limit. The ring proofs assume records reach the registers in job order per context and compare word 0 of each entry only, and the slot proof cuts the link state, so the rule that a slot is never read while capturing is not proved (`doc/verification.rst` section 7.3) |
 | Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system. The unit layouts take the top-level port shares on unit ports |
