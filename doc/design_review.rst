@@ -634,8 +634,8 @@ bin of any other context, priority contexts included, and so that a
 priority job that has begun and has had no slot yet is served ahead of the
 turn among priority contexts, the earliest begun first (R6-4). A reviewer
 who took no part in the change worked cases through the scheduler and its
-checkers cycle by cycle and ran the top-level tests named below. The
-change was not modified. The fixes below are proposals.
+checkers cycle by cycle and ran the top-level tests named below. R8-1
+was fixed as proposed. The other fixes are proposals.
 
 .. list-table:: Findings on the priority slot change
    :header-rows: 1
@@ -665,15 +665,13 @@ change was not modified. The fixes below are proposals.
        before its first slot whose end waits for ring room act the same
        way.
      - Medium
-     - Count an older job in ``unserved_oldest`` only while it can be
-       served, ``unserved[d] && priority_ctx[d] && job_more[d] &&
+     - Fixed. An older job counts in ``unserved_oldest`` only while it
+       can be served, ``unserved[d] && priority_ctx[d] && job_more[d] &&
        !contexts.held[d] && contexts.ring_room[d] &&
-       unserved_older[d][c]``. ``job_more`` falls at an abort. The
-       scheduler checker should also assert that a load made while a
-       begun, unserved priority job is eligible serves such a job.
-     - ``top_ax_priority_blocked_oldest`` (known failing), a trace of
-       ``unserved``, ``unserved_first``, ``eligible`` and ``pick`` at
-       every load of that test
+       unserved_older[d][c]``. ``job_more`` falls at an abort. A checker
+       assertion that a load made while a begun, unserved priority job is
+       eligible serves such a job is not written yet.
+     - ``top_ax_priority_blocked_oldest``, which failed before the fix
    * - R8-2
      - ``assert_priority_running`` clears a context's bins left when the
        sequencer takes its last bin. A priority context's last bin can
@@ -734,12 +732,11 @@ legal behaviour. Whether their antecedents occur in the tests was not
 counted. ``top_ax_share``, ``top_ax_share_rotated``,
 ``top_ax_share_hold``, ``top_ax_priority``, ``top_ax_priority_two``,
 ``top_ax_priority_three``, ``top_ax_priority_ring_error`` and
-``top_ax_priority_last_kill`` pass on this revision. On a copy of the
-scheduler with the fix of R8-1, ``top_ax_priority_blocked_oldest`` passes
-with no bin kept in any round, and ``top_ax_priority``,
-``top_ax_priority_two``, ``top_ax_priority_three``,
-``top_ax_priority_hold_idle``, ``top_ax_priority_ring_error`` and
-``top_ax_priority_ring_full`` still pass.
+``top_ax_priority_last_kill`` passed before the fix of R8-1. With the
+fix, ``top_ax_priority_blocked_oldest`` passes with no bin kept in any
+round, and every other ``top_ax_priority*`` test but the two known
+failures of R6-2, ``top_ax_sched_priority``, ``top_ax_sched_shares``,
+``top_ax_share`` and ``top_ax_isolation_abort`` pass.
 
 9. Findings on the Capture Rule
 ===============================

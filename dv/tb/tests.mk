@@ -99,12 +99,6 @@ KNOWN_FAILING += top_ax_priority_queued_start
 # bin has committed, so the abort round finds no overlap to abort.
 KNOWN_FAILING += top_ax_priority_overlap
 
-# A begun priority job of a held context, or of one whose ring is full,
-# stays the oldest unserved job, so a later priority job loses its place
-# ahead of the turn and can wait a slot behind another priority context's
-# bin.
-KNOWN_FAILING += top_ax_priority_blocked_oldest
-
 
 # Registers, rings and interrupts
 $(eval $(call top_test,reg_map,ax,reg_map,61,SBK_LAYOUT_SIZE))

@@ -516,7 +516,9 @@ module sbk_sched
     for (int c = 0; c < CTX; c++) begin
       unserved_oldest[c] = unserved[c] && priority_ctx[c];
       for (int d = 0; d < CTX; d++) begin
-        if (unserved[d] && priority_ctx[d] && unserved_older[d][c]) unserved_oldest[c] = 1'b0;
+        if (unserved[d] && priority_ctx[d] && job_more[d] && !contexts.held[d] && contexts.ring_room[d] &&
+            unserved_older[d][c])
+          unserved_oldest[c] = 1'b0;
       end
     end
   end

@@ -203,7 +203,6 @@ Simulation uses the project's own behavioural models of the macros in
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four_full`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
 | Priority job queued behind its own context | A priority job submitted as the last bin of its context's running job is taken starts its first slot 8,418 to 8,426 cycles after submission, against 3,081-cycle bins, about 2.7 slots (`top_ax_priority_queued_start`, known failing). It begins only once the peak unit has taken the old job's end, and its noise pass then waits for an empty sequencer. The fix needs a second record state in the peak unit (`doc/design_review.rst` R6-2) |
-| Oldest priority job that cannot issue | A begun priority job whose ring is full or held, or that was aborted before its first slot and waits for ring room, stays the oldest job waiting for a first slot. A later begun priority job then takes the turn among priority contexts instead of going ahead of it, and in one round of four it starts a slot late (10,122 cycles after submission, `top_ax_priority_blocked_oldest`, known failing, `doc/design_review.rst` R8-1) |
 | Priority hold checks | The scheduler checker does not assert the hold for a running priority job with bins left (R6-8), the `!held` term of the hold duplicates the ring-room term so no test can catch its removal alone (R6-3), and the throughput lost when a held boundary ends with no slot for the priority job is documented only (R6-5) |
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill every third cycle from 36 cycles before to 3 after the discard (every cycle to 4 after in `top_ax_kill_own_context_sweep` of `make acceptance`). An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
 | Kill filter proof | The proof of one context is unbounded but its slot model stamps no number in the first cycle of a discard's fence, which the scheduler can do, and the four-context task is bounded at 12 cycles (`doc/verification.rst` section 7.3) |
