@@ -183,7 +183,7 @@ endif
 # The coverage runs that a small machine leaves out are named at the start
 # and again before the coverage summary.
 ifneq ($(strip $(COV_CI_LEFT_OUT)),)
-CI_LEFT_OUT_NOTE := ci: $(words $(COV_CI_LEFT_OUT)) top-level coverage runs left out, because this \
+CI_LEFT_OUT_NOTE := ci: $(words $(COV_CI_LEFT_OUT)) coverage runs left out, because this \
                     machine has $(NPROC) cores, fewer than the $(COV_CI_FULL_CORES) that every \
                     coverage run needs within a landing (make coverage runs them): $(COV_CI_LEFT_OUT)
 endif

@@ -148,9 +148,9 @@ were tried or examined.
    Shorter mutant checks       Adopted for O05 and C16 (section 6.5), about
                                610 s of processor time less.
    Fewer coverage runs on a    Adopted (section 8.1). Below six cores
-   small machine               ``make ci`` runs every unit testbench run
-                               and the top-level runs of
-                               ``COV_CI_TOP_RUNS`` only.
+   small machine               ``make ci`` runs the top-level runs of
+                               ``COV_CI_TOP_RUNS`` and the unit runs of
+                               ``COV_CI_UNIT_BUILDS`` only.
    =========================== ============================================
 
 The compiler settings were measured on the offload top-level model
@@ -1391,8 +1391,13 @@ all, so the target needs at least 26 minutes of 8 cores for its runs
 alone. Optimisation levels are compared in section 1.1.
 
 ``make ci`` on a machine with fewer cores than ``COV_CI_FULL_CORES`` (6)
-runs every unit testbench run but only the top-level runs named in
-``COV_CI_TOP_RUNS``, both set in ``dv/coverage/coverage.mk``. It names the
+runs only the top-level runs named in ``COV_CI_TOP_RUNS`` and the unit runs
+of the models named in ``COV_CI_UNIT_BUILDS``, all set in
+``dv/coverage/coverage.mk``. The one unit model on that list,
+``tb_comb_full-layout``, holds the only runs that hit
+``cover_read_held``. The other unit models took 862 s of processor time to
+compile for about 270 s of runs in the two-core run of section 1.1, and
+hit no cover point. It names the
 runs that it leaves out, and the reason, at its start and again before the
 coverage summary. The report then merges only the runs that were made and
 checks them against the same targets, so the run fails when the lines or

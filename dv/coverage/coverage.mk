@@ -67,12 +67,17 @@ COV_RUN_TARGETS    := $(foreach r,$(COV_RUN_ORDER),$(COV_DIR)/runs/$(r)/status)
 
 # make ci runs every coverage run on a machine of COV_CI_FULL_CORES cores or
 # more. A smaller machine cannot end the full set within the 100 minutes of
-# a landing, so its make ci runs every unit testbench run and only the
-# top-level runs of COV_CI_TOP_RUNS, and checks the same targets on them.
-# make coverage always runs every run. Six cores, because the 27,000
-# processor seconds of make ci over five cores, plus its longest chain of a
-# top-level model and run, pass 100 minutes.
+# a landing, so its make ci runs only the top-level runs of COV_CI_TOP_RUNS
+# and the unit runs of the models in COV_CI_UNIT_BUILDS, and checks the same
+# targets on them. make coverage always runs every run. Six cores, because
+# the 27,000 processor seconds of make ci over five cores, plus its longest
+# chain of a top-level model and run, pass 100 minutes.
 COV_CI_FULL_CORES  := 6
+
+# The full-code-space checker's cover_read_held is hit only by the unit
+# runs of this model. The other unit models cost about 860 processor
+# seconds to compile for 270 seconds of runs and hit no cover point.
+COV_CI_UNIT_BUILDS := tb_comb_full-layout
 COV_CI_TOP_RUNS    := top_ax_dual_short top_ax_e5a_pilot top_ax_e5a_dual top_ax_l5_pilot_k20 \
                       top_ax_e5a_data top_ax_exhaustive top_ax_full_space_short \
                       top_ax_random_jobs top_ax_window_wrap top_ax_sec_boundary \
@@ -87,9 +92,11 @@ COV_CI_TOP_RUNS    := top_ax_dual_short top_ax_e5a_pilot top_ax_e5a_dual top_ax_
 COV_TOP_RUNS       := $(foreach b,$(COV_TOP_BUILDS),$($(b).cov_runs))
 $(if $(filter-out $(COV_TOP_RUNS),$(COV_CI_TOP_RUNS)),\
   $(error COV_CI_TOP_RUNS names no top-level coverage run: $(filter-out $(COV_TOP_RUNS),$(COV_CI_TOP_RUNS))))
+$(if $(filter-out $(COV_BUILDS),$(COV_CI_UNIT_BUILDS)),\
+  $(error COV_CI_UNIT_BUILDS names no coverage model: $(filter-out $(COV_BUILDS),$(COV_CI_UNIT_BUILDS))))
 
 ifeq ($(shell test $(NPROC) -lt $(COV_CI_FULL_CORES) && echo small),small)
-COV_CI_RUNS        := $(filter-out $(filter-out $(COV_CI_TOP_RUNS),$(COV_TOP_RUNS)),$(COV_RUNS))
+COV_CI_RUNS        := $(filter $(COV_CI_TOP_RUNS) $(foreach b,$(COV_CI_UNIT_BUILDS),$($(b).cov_runs)),$(COV_RUNS))
 else
 COV_CI_RUNS        := $(COV_RUNS)
 endif
