@@ -142,8 +142,10 @@ figures on this revision.
 | Use case 3, the same with the weights 1:1:2:4 in context order | `make test` (`top_ax_share_rotated`) | within one slot of the share | within one slot |
 | Use case 3, priority job's first slot after its submission, while another context's slot runs or during an early turn | `make test` (`top_ax_priority`, `top_ax_priority_offsets`, `top_ax_sched_priority`, `top_ax_priority_early_turn`) | within one slot | within one slot |
 | Use case 3, the same when the priority job is submitted as its own context's last bin is taken | `make test` (`top_ax_priority_queued`, `top_ax_priority_queued_start`) | no other slot between, first slot 8,418 to 8,426 cycles after submission against 3,081-cycle bins | within one slot (missed, see Known Issues) |
-| Use case 3, a second priority context's job submitted during the first one's speculative bin | `make test` (`top_ax_priority_two`) | first slot 6,274 to 6,279 cycles after submission against 3,081-cycle bins | within one slot (missed, see Known Issues) |
-| Priority kill of a speculative bin 0 to 200 cycles after a discard, with a second discard during the rerun, records bit-exact | `make test` (`top_ax_kill_offsets*`: 0 to 24 every cycle, 32 to 200 every 8), `make acceptance` (`top_ax_kill_offsets_sweep_*`: every cycle) | pass | pass |
+| Use case 3, a second priority context's job submitted during the first one's speculative bin | `make test` (`top_ax_priority_two`, `top_ax_priority_last_kill`) | first slot 2,114 cycles after submission against 3,081-cycle bins | within one slot |
+| Use case 3, three priority contexts submitting within one slot, the oldest begun job first | `make test` (`top_ax_priority_three`, `top_ax_priority_blocked_oldest`) | first start 1,054 to 2,114 cycles after the first submission, each later one at the next slot boundary after the start before it, in submission order | within one slot |
+| Idle FFT cycles when a held priority boundary ends with a full ring | `make test` (`top_ax_priority_hold_idle`) | 1,250 to 1,255 per boundary | none stated |
+| Priority kill of a speculative bin 0 to 200 cycles after a discard, with a second discard during the rerun, records bit-exact | `make test` (`top_ax_kill_offsets*`: 0 to 12 every cycle, 13 to 23 every second cycle, 32 to 200 every 16), `make acceptance` (`top_ax_kill_offsets_sweep_*`: every cycle) | pass | pass |
 | Idle FFT cycles per job boundary, offload, layout size, 12-bin pilot jobs, K = 1 | `make test` (`top_ax_boundary_idle_one`), `make acceptance` (`top_ax_boundary_idle_four_full`) | 1,190 with one context; 730 with four at 4:2:1:1 (1,150 before early turns) | none stated |
 | Control outputs known from the end of reset, design started from X in four states, a job to its record | `make test` (`top_ax_four_state`, `top_rx_four_state`) | pass | all known |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
@@ -202,11 +204,10 @@ Simulation uses the project's own behavioural models of the macros in
 | Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job, the receiver rewrite jobs and the jobs of `top_rx_regs_rings` the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four_full`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
-| Priority job queued behind its own context | A priority job submitted as the last bin of its context's running job is taken starts its first slot 8,418 to 8,426 cycles after submission, against 3,081-cycle bins, about 2.7 slots (`top_ax_priority_queued_start`, known failing). It begins only once the peak unit has taken the old job's end, and its noise pass then waits for an empty sequencer. The fix needs a second record state in the peak unit (`doc/design_review.rst` R6-2) |
-| Priority hold checks | The scheduler checker does not assert the hold for a running priority job with bins left (R6-8), the `!held` term of the hold duplicates the ring-room term so no test can catch its removal alone (R6-3), and the throughput lost when a held boundary ends with no slot for the priority job is documented only (R6-5) |
+| Priority job queued behind its own context | A priority job submitted as the last bin of its context's running job is taken starts its first slot 8,418 to 8,426 cycles after submission, against 3,081-cycle bins, about 2.7 slots (`top_ax_priority_queued_start`, known failing). It begins only once the peak unit has taken the old job's end, and its noise pass then waits for an empty sequencer. A one-slot start needs the new noise pass to take the sequencer entry of the old job's waiting last bin, a second job in the job engine and a second record state in the peak unit (`doc/design_review.rst` R6-2). For the same reason the abort round of `top_ax_priority_overlap` finds no overlap of the two jobs and fails (known failing), while its rounds with an abort at the submission, a timeout and a full ring pass with every record bit-exact |
+| Priority hold checks | `assert_priority_running` stops requiring the hold for a priority context whose last bin is killed for another priority context until the rerun is taken, and `assert_hold_owner` sees the loss of the `!held` or ring-room term only while one priority context is configured (`doc/design_review.rst` R8-2, R8-3). No assertion checks that a load made while a begun, unserved priority job is eligible serves such a job. Two backlogged priority contexts alternate through an empty sequencer, about 5,190 cycles a slot (R8-4) |
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill every third cycle from 36 cycles before to 3 after the discard (every cycle to 4 after in `top_ax_kill_own_context_sweep` of `make acceptance`). An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
-| Kill filter proof | The proof of one context is unbounded but its slot model stamps no number in the first cycle of a discard's fence, which the scheduler can do, and the four-context task is bounded at 12 cycles (`doc/verification.rst` section 7.3) |
-| Sequencer waits reached by one test each | The window interlock holds a write only when the combiner reads slower than 12 cycles a phase at W = 256, which `top_ax_interlock_window` alone reaches. The full-code-space term of the interlock (`!frame.full`) cannot be reached at the top level, because a full-code-space write follows its own header, which waits for `read_all`, and removing it passes every test. Removing the full-code-space header wait leaves every record bit-exact and is reported only by the sequencer checker's `assert_header_after_read_all` |
+| Sequencer waits reached by one test each | The window interlock holds a write only when the combiner reads slower than 12 cycles a phase at W = 256, which `top_ax_interlock_window` alone reaches. The full-code-space header wait is backed twice, because the combiner takes a full-code-space header only while no such bin is open and the read count stays 0 while one is. Removing the header wait alone leaves every record bit-exact and is reported only by `assert_header_after_read_all`, and `assert_full_write_alone`, which stands where the interlock's full-code-space term was, fires only when all three holds are removed |
 | Capture rule checks | The one core cycle in which a front-end reset request has arrived but the link still reads as linked is checked only by the slot proof and an assertion, and the one wait state of a capture refused for its partition is documented but not measured by a test (`doc/design_review.rst` section 9) |
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
 | Proof depth | The AXI reader's beat order is bounded at 28 cycles, because its induction with the sample-accounting invariants does not finish in the proof's time limit. The ring proofs assume records reach the registers in job order per context and compare word 0 of each entry only, and the slot proof cuts the link state, so the rule that a slot is never read while capturing is not proved (`doc/verification.rst` section 7.3) |
