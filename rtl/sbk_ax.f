@@ -50,6 +50,7 @@ rtl/xmul/sbk_xmul_sequencer.sv
 rtl/xmul/sbk_xmul_spectrum_store.sv
 rtl/xmul/sbk_xmul_window.sv
 rtl/comb/sbk_comb.sv
+rtl/comb/sbk_comb_acc_lane.sv
 rtl/comb/sbk_comb_control.sv
 rtl/comb/sbk_comb_float.sv
 rtl/comb/sbk_comb_noise.sv
@@ -60,8 +61,10 @@ rtl/comb/sbk_comb_order.sv
 rtl/comb/sbk_comb_planes.sv
 rtl/comb/sbk_comb_setup.sv
 rtl/comb/sbk_comb_square.sv
+rtl/comb/sbk_comb_slot.sv
 rtl/comb/sbk_comb_stage1.sv
 rtl/comb/sbk_comb_stage2.sv
+rtl/comb/sbk_comb_trial_lane.sv
 rtl/peak/sbk_peak.sv
 rtl/peak/sbk_peak_insert.sv
 rtl/peak/sbk_peak_filter.sv

@@ -20,6 +20,7 @@ package sbk_comb_pkg;
   localparam int SQ_LANES       = 64;                   // stage 2
   localparam int PAIRS          = 4;                    // sign pairs
   localparam int ALIGN_PICKS    = SQ_LANES / PAIRS;     // alignments a cycle
+  localparam int CANDIDATES     = ACC_LANES / ALIGN_PICKS; // lanes a pick chooses from
   localparam int TABLE_BLOCKS   = 5;                    // blocks per table
   localparam int TABLE_SIZE     = 1 << (TABLE_BLOCKS - 1);
   localparam int TABLE_GROUPS   = SQ_LANES / TABLE_SIZE;
@@ -42,6 +43,8 @@ package sbk_comb_pkg;
   localparam int HALF_W         = MAG_W / 2;
   localparam int SQ_W           = 2 * MAG_W;
   localparam int POWER_W        = SQ_W + 1;
+  localparam int PILOT_LOW_W    = ACC_W / 2;            // pilot sum split
+  localparam int PILOT_HIGH_W   = ACC_W - PILOT_LOW_W;
   localparam int NOISE_W        = 50;
   localparam int SHIFT_W        = 5;
   localparam int SHIFT_MAX      = 19;
@@ -67,6 +70,17 @@ package sbk_comb_pkg;
     logic signed [ACC_W-1:0] re;
     logic signed [ACC_W-1:0] im;
   } sbk_comb_sum_t;
+
+  // Pilot sum R_sum - 2 minority, low half with its borrow and high half
+  typedef struct packed {
+    logic [PILOT_LOW_W:0] re;
+    logic [PILOT_LOW_W:0] im;
+  } sbk_comb_pilot_low_t;
+
+  typedef struct packed {
+    logic [PILOT_HIGH_W-1:0] re;
+    logic [PILOT_HIGH_W-1:0] im;
+  } sbk_comb_pilot_high_t;
 
   // Bin context, from the header and its setup pass
   typedef struct packed {

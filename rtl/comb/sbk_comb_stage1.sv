@@ -293,61 +293,34 @@ module sbk_comb_stage1
     end
   end
 
-  sbk_comb_lane_t [ACC_LANES-1:0] lane_next;
+  // B table entries and the upper half of a split data bin take the pilot
+  // operand.
+  logic [ACC_LANES-1:0] pilot_take;
+
+  always_comb begin
+    for (int l = 0; l < ACC_LANES; l++) begin
+      pilot_take[l] = (lane_table && (l >= TABLE_SIZE)) || (lane_data_split && (l >= HALF_LANES));
+    end
+  end
 
   for (genvar l = 0; l < ACC_LANES; l++) begin : g_lane
-    sbk_comb_sum_t minority_acc;
-    sbk_comb_sum_t first_acc;
-    sbk_comb_sum_t second_acc;
-    logic          wrapped;
-    logic          wrapped_now;
-    sbk_comb_sum_t data_base;
-    sbk_comb_sum_t data_sum;
-
-    sbk_comb_sum_t operand;
-
-    // B table entries take the pilot operand. Pilot lanes take the upper
-    // half's operands under the window minority only.
-    always_comb begin
-      if (!mask_take[l]) operand = '0;
-      else if (lane_table && (l >= TABLE_SIZE)) operand = pilot_wide;
-      else if (lane_data_split && (l >= HALF_LANES)) operand = pilot_wide;
-      else operand = data_wide;
-    end
-
-    assign wrapped_now = lane_first ? mask_past[l] : (wrapped || mask_start[l]);
-    assign data_base   = lane_first ? '0 : (wrapped_now ? second_acc : first_acc);
-
-    always_comb begin
-      if (mask_negate[l]) begin
-        data_sum.re = data_base.re - operand.re;
-        data_sum.im = data_base.im - operand.im;
-      end else begin
-        data_sum.re = data_base.re + operand.re;
-        data_sum.im = data_base.im + operand.im;
-      end
-    end
-
-    always_comb begin
-      lane_next[l].valid = mask_valid[l];
-      lane_next[l].flip = mask_flip[l];
-      lane_next[l].crossing = wrapped_now;
-      lane_next[l].minority.re = (lane_first ? '0 : minority_acc.re)
-                               + (mask_minority[l] ? pilot_wide.re : '0);
-      lane_next[l].minority.im = (lane_first ? '0 : minority_acc.im)
-                               + (mask_minority[l] ? pilot_wide.im : '0);
-      lane_next[l].first = wrapped_now ? (lane_first ? '0 : first_acc) : data_sum;
-      lane_next[l].second = wrapped_now ? data_sum : (lane_first ? '0 : second_acc);
-    end
-
-    always_ff @(posedge clk) begin
-      if (lane_go) begin
-        minority_acc <= lane_next[l].minority;
-        first_acc    <= lane_next[l].first;
-        second_acc   <= lane_next[l].second;
-        wrapped      <= wrapped_now;
-      end
-    end
+    sbk_comb_acc_lane u_lane (
+        .clk          (clk),
+        .go           (lane_go),
+        .first        (lane_first),
+        .write        (write_now),
+        .pilot_op     (pilot_op),
+        .data_op      (data_op),
+        .pilot_take   (pilot_take[l]),
+        .mask_valid   (mask_valid[l]),
+        .mask_minority(mask_minority[l]),
+        .mask_negate  (mask_negate[l]),
+        .mask_take    (mask_take[l]),
+        .mask_start   (mask_start[l]),
+        .mask_flip    (mask_flip[l]),
+        .mask_past    (mask_past[l]),
+        .bank         (bank_lanes[l])
+    );
   end
 
   // ===========================================================================
@@ -364,7 +337,6 @@ module sbk_comb_stage1
 
   always_ff @(posedge clk) begin
     if (write_now) begin
-      bank_lanes       <= lane_next;
       bank_sum         <= sum_next;
       bank_upper_sum   <= upper_next;
       bank_token       <= lane_token;

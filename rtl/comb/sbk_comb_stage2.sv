@@ -6,11 +6,12 @@ module sbk_comb_stage2
   import sbk_pkg::*;
   import sbk_comb_pkg::*;
 #(
-  localparam int LANE_IDX_W = $clog2(ACC_LANES),
-  localparam int SQ_IDX_W   = $clog2(SQ_LANES),
-  localparam int ENTRY_W    = TABLE_BLOCKS - 1,
-  localparam int CREDIT_W   = $clog2(RESULT_SLOTS + 1),
-  localparam int DELAY      = SQUARE_LATENCY + FLOAT_LATENCY + TREE_LEVELS
+  localparam int LANE_IDX_W  = $clog2(ACC_LANES),
+  localparam int SQ_IDX_W    = $clog2(SQ_LANES),
+  localparam int CANDIDATE_W = $clog2(CANDIDATES),
+  localparam int ENTRY_W     = TABLE_BLOCKS - 1,
+  localparam int CREDIT_W    = $clog2(RESULT_SLOTS + 1),
+  localparam int DELAY       = SQUARE_LATENCY + FLOAT_LATENCY + TREE_LEVELS
 ) (
   input logic                         clk,
   input logic                         rst_n,
@@ -112,25 +113,24 @@ module sbk_comb_stage2
   end
 
   // ===========================================================================
-  // Picked lanes and table entries
+  // Picked sums and table entries
   // ===========================================================================
 
-  logic                                              pick_go;
-  pick_meta_t                                        pick_meta;
-  sbk_comb_sum_t                                     pick_sum;
-  logic signed    [  EXP_BASE_W-1:0]                 pick_exp;
-  logic           [         K_W-1:0]                 pick_k;
-  sbk_comb_lane_t [   ACC_LANES-1:0]                 pick_lane;
-  sbk_comb_sum_t  [TABLE_GROUPS-1:0]                 pick_table;
-  logic           [TABLE_GROUPS-1:0]                 pick_table_neg;
-  logic           [   ACC_LANES-1:0][LANE_IDX_W-1:0] pick_index;
-  logic           [TABLE_GROUPS-1:0][   ENTRY_W-1:0] table_entry;
-  logic           [TABLE_GROUPS-1:0]                 table_neg;
-  base_t                                             pick_base;
-  base_t                                             round_base;
-  logic                                              bank_aligned;
-  logic                                              bank_split;
-  sbk_comb_lane_t [ ALIGN_PICKS-1:0]                 bank_upper;
+  logic                                          pick_go;
+  pick_meta_t                                    pick_meta;
+  sbk_comb_sum_t                                 pick_sum;
+  logic signed   [  EXP_BASE_W-1:0]              pick_exp;
+  logic          [         K_W-1:0]              pick_k;
+  sbk_comb_sum_t [TABLE_GROUPS-1:0]              pick_table;
+  logic          [TABLE_GROUPS-1:0]              pick_table_neg;
+  logic          [TABLE_GROUPS-1:0][ENTRY_W-1:0] table_entry;
+  logic          [TABLE_GROUPS-1:0]              table_neg;
+  base_t                                         pick_base;
+  base_t                                         round_base;
+  logic                                          bank_aligned;
+  logic                                          bank_split;
+  logic                                          bank_pilot;
+  logic          [ CANDIDATE_W-1:0]              bank_candidate;
 
   always_ff @(posedge clk) begin
     if (!rst_n) pick_go <= 1'b0;
@@ -139,23 +139,12 @@ module sbk_comb_stage2
 
   assign bank_aligned = aligned_mode(bank_mode);
   assign bank_split   = (bank_mode == MODE_DATA) && bin_setup[bank_token.ctx].data_split;
+  assign bank_pilot   = (bank_mode == MODE_PILOT);
 
-  // A split data bin holds the upper half of alignment d in lane HALF_LANES + d.
-  always_comb begin
-    for (int s = 0; s < ALIGN_PICKS; s++) begin
-      logic [LANE_IDX_W-1:0] upper_index;
-      upper_index   = LANE_IDX_W'(ALIGN_PICKS * int'(pick) + HALF_LANES + s);
-      bank_upper[s] = bank_lanes[upper_index];
-    end
-  end
-
-  // Dual and data picks take ALIGN_PICKS alignments, other modes the whole bank.
-  always_comb begin
-    for (int s = 0; s < ACC_LANES; s++) begin
-      if (bank_aligned) pick_index[s] = LANE_IDX_W'(ALIGN_PICKS * int'(pick) + s);
-      else pick_index[s] = LANE_IDX_W'(s);
-    end
-  end
+  // Dual and data picks take ALIGN_PICKS alignments, so lane l takes lane
+  // ALIGN_PICKS * pick + l of the bank, which is its candidate pick modulo
+  // CANDIDATES. Other modes take the whole bank.
+  assign bank_candidate = bank_aligned ? CANDIDATE_W'(pick) : '0;
 
   // Group g of exhaustive pick t takes B pattern u = TABLE_GROUPS t + g. When
   // u is odd, R_5 is negative and the entry is the negated complement.
@@ -189,21 +178,6 @@ module sbk_comb_stage2
       pick_sum.re <= bank_sum.re + bank_upper_sum.re;
       pick_sum.im <= bank_sum.im + bank_upper_sum.im;
     end
-    for (int s = 0; s < ACC_LANES; s++) begin
-      pick_lane[s] <= bank_lanes[pick_index[s]];
-      if (bank_mode == MODE_PILOT) begin
-        pick_lane[s].minority.re <= bank_lanes[s].minority.re + bank_lanes[s].first.re;
-        pick_lane[s].minority.im <= bank_lanes[s].minority.im + bank_lanes[s].first.im;
-      end
-      if (bank_split && (s < ALIGN_PICKS)) begin
-        pick_lane[s].first.re  <= bank_lanes[pick_index[s]].first.re + bank_upper[s].first.re;
-        pick_lane[s].first.im  <= bank_lanes[pick_index[s]].first.im + bank_upper[s].first.im;
-        pick_lane[s].second.re <= bank_lanes[pick_index[s]].second.re + bank_upper[s].second.re;
-        pick_lane[s].second.im <= bank_lanes[pick_index[s]].second.im + bank_upper[s].second.im;
-        pick_lane[s].crossing  <= bank_lanes[pick_index[s]].crossing || bank_upper[s].crossing;
-      end
-      if (bank_aligned && (s >= ALIGN_PICKS)) pick_lane[s].valid <= 1'b0;
-    end
     for (int g = 0; g < TABLE_GROUPS; g++) begin
       pick_table[g]     <= bank_lanes[TABLE_SIZE+int'(table_entry[g])].first;
       pick_table_neg[g] <= table_neg[g];
@@ -211,38 +185,15 @@ module sbk_comb_stage2
   end
 
   // ===========================================================================
-  // Pilot correlation low half, data sums and table entries
+  // High half of R_sum and table entries
   // ===========================================================================
 
-  // R_sum reaches every lane, so R_sum - 2 minority is formed over two stages
-  // to keep the carry chain behind that fan-out short. The low half and its
-  // borrow are registered here and the high half is formed in the next stage.
-  localparam int PILOT_LOW_W = ACC_W / 2;
-  localparam int PILOT_HIGH_W = ACC_W - PILOT_LOW_W;
-
-  typedef struct packed {
-    logic [PILOT_LOW_W:0] re;
-    logic [PILOT_LOW_W:0] im;
-  } pilot_low_t;
-
-  typedef struct packed {
-    logic [PILOT_HIGH_W-1:0] re;
-    logic [PILOT_HIGH_W-1:0] im;
-  } pilot_high_t;
-
-  logic                             half_go;
-  pick_meta_t                       half_meta;
-  logic signed   [  EXP_BASE_W-1:0] half_exp;
-  logic          [      SQ_IDX_W:0] half_table_lanes;
-  pilot_high_t                      half_sum_high;
-  pilot_low_t    [   ACC_LANES-1:0] half_pilot_low;
-  pilot_high_t   [   ACC_LANES-1:0] half_twice_high;
-  sbk_comb_sum_t [ ALIGN_PICKS-1:0] half_same;
-  sbk_comb_sum_t [ ALIGN_PICKS-1:0] half_differ;
-  sbk_comb_sum_t [TABLE_GROUPS-1:0] half_table;
-  logic          [   ACC_LANES-1:0] half_valid;
-  logic          [   ACC_LANES-1:0] half_flip;
-  logic          [ ALIGN_PICKS-1:0] half_cross;
+  logic                                    half_go;
+  pick_meta_t                              half_meta;
+  logic signed          [  EXP_BASE_W-1:0] half_exp;
+  logic                 [      SQ_IDX_W:0] half_table_lanes;
+  sbk_comb_pilot_high_t                    half_sum_high;
+  sbk_comb_sum_t        [TABLE_GROUPS-1:0] half_table;
 
   always_ff @(posedge clk) begin
     if (!rst_n) half_go <= 1'b0;
@@ -258,23 +209,6 @@ module sbk_comb_stage2
     half_sum_high.im <= pick_sum.im[ACC_W-1:PILOT_LOW_W];
     if (pick_k > K_W'(SQ_IDX_W)) half_table_lanes <= (SQ_IDX_W + 1)'(SQ_LANES);
     else half_table_lanes <= (SQ_IDX_W + 1)'(1) << (pick_k - 1'b1);
-    for (int s = 0; s < ACC_LANES; s++) begin
-      half_valid[s]        <= pick_lane[s].valid;
-      half_flip[s]         <= pick_lane[s].flip;
-      half_pilot_low[s].re <= {1'b0, pick_sum.re[PILOT_LOW_W-1:0]}
-                            - {1'b0, pick_lane[s].minority.re[PILOT_LOW_W-2:0], 1'b0};
-      half_pilot_low[s].im <= {1'b0, pick_sum.im[PILOT_LOW_W-1:0]}
-                            - {1'b0, pick_lane[s].minority.im[PILOT_LOW_W-2:0], 1'b0};
-      half_twice_high[s].re <= pick_lane[s].minority.re[ACC_W-2:PILOT_LOW_W-1];
-      half_twice_high[s].im <= pick_lane[s].minority.im[ACC_W-2:PILOT_LOW_W-1];
-    end
-    for (int s = 0; s < ALIGN_PICKS; s++) begin
-      half_cross[s]     <= pick_lane[s].crossing;
-      half_same[s].re   <= pick_lane[s].first.re + pick_lane[s].second.re;
-      half_same[s].im   <= pick_lane[s].first.im + pick_lane[s].second.im;
-      half_differ[s].re <= pick_lane[s].first.re - pick_lane[s].second.re;
-      half_differ[s].im <= pick_lane[s].first.im - pick_lane[s].second.im;
-    end
     for (int g = 0; g < TABLE_GROUPS; g++) begin
       if (pick_table_neg[g]) begin
         half_table[g].re <= -pick_table[g].re;
@@ -286,20 +220,14 @@ module sbk_comb_stage2
   end
 
   // ===========================================================================
-  // Pilot correlation high half
+  // Decoded mode and table entries
   // ===========================================================================
 
   logic                             part_go;
   pick_meta_t                       part_meta;
   logic signed   [  EXP_BASE_W-1:0] part_exp;
   logic          [      SQ_IDX_W:0] part_table_lanes;
-  sbk_comb_sum_t [   ACC_LANES-1:0] part_pilot;
-  sbk_comb_sum_t [ ALIGN_PICKS-1:0] part_same;
-  sbk_comb_sum_t [ ALIGN_PICKS-1:0] part_differ;
   sbk_comb_sum_t [TABLE_GROUPS-1:0] part_table;
-  logic          [   ACC_LANES-1:0] part_valid;
-  logic          [   ACC_LANES-1:0] part_flip;
-  logic          [ ALIGN_PICKS-1:0] part_cross;
   logic                             part_aligned;
   logic                             part_data;
   logic                             part_exhaustive;
@@ -309,7 +237,6 @@ module sbk_comb_stage2
     else part_go <= half_go;
   end
 
-  // R_sum - 2 minority is Y, or -Y when the minority chips are +1.
   always_ff @(posedge clk) begin
     part_meta        <= half_meta;
     part_exp         <= half_exp;
@@ -317,33 +244,17 @@ module sbk_comb_stage2
     part_data        <= (half_meta.mode == MODE_DATA);
     part_exhaustive  <= (half_meta.mode == MODE_EXHAUSTIVE);
     part_table_lanes <= half_table_lanes;
-    part_valid       <= half_valid;
-    part_flip        <= half_flip;
-    part_cross       <= half_cross;
-    part_same        <= half_same;
-    part_differ      <= half_differ;
     part_table       <= half_table;
-    for (int s = 0; s < ACC_LANES; s++) begin
-      part_pilot[s].re <= {
-        half_sum_high.re - half_twice_high[s].re - PILOT_HIGH_W'(half_pilot_low[s].re[PILOT_LOW_W]),
-        half_pilot_low[s].re[PILOT_LOW_W-1:0]
-      };
-      part_pilot[s].im <= {
-        half_sum_high.im - half_twice_high[s].im - PILOT_HIGH_W'(half_pilot_low[s].im[PILOT_LOW_W]),
-        half_pilot_low[s].im[PILOT_LOW_W-1:0]
-      };
-    end
   end
 
   // ===========================================================================
   // Hypotheses
   // ===========================================================================
 
-  logic                           trial_go;
-  pick_meta_t                     trial_meta;
-  logic signed   [EXP_BASE_W-1:0] trial_exp;
-  sbk_comb_sum_t [  SQ_LANES-1:0] trial_value;
-  logic          [  SQ_LANES-1:0] trial_valid;
+  logic                         trial_go;
+  pick_meta_t                   trial_meta;
+  logic signed [EXP_BASE_W-1:0] trial_exp;
+  logic signed [EXP_BASE_W-1:0] exp_delay  [SQUARE_LATENCY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) trial_go <= 1'b0;
@@ -355,82 +266,101 @@ module sbk_comb_stage2
     trial_exp  <= part_exp;
   end
 
-  // Where the pilot sum came out as -Y the data signs are turned too, which
-  // gives -S and the same |S|^2, so the combination keeps its true signs.
-  // Data mode has Y = 0 and keeps only (+,+) and (+,-). Its pilot sums are
-  // not zero when the upper lanes hold half of the blocks. The mode reaches
-  // every lane, so it comes decoded from the stage before.
-  for (genvar i = 0; i < SQ_LANES; i++) begin : g_trial
-    localparam int SLOT = i / PAIRS;
-    localparam int PAIR = i % PAIRS;
-    localparam int ENTRY = i % TABLE_SIZE;
-    localparam int GROUP = i / TABLE_SIZE;
-    localparam logic FIRST_NEG = (PAIR == 1) || (PAIR == 3);
-
-    sbk_comb_sum_t left;
-    sbk_comb_sum_t right;
-    logic          subtract;
-    logic          valid;
-
-    always_comb begin
-      if (part_aligned) begin
-        left     = part_data ? '0 : part_pilot[SLOT];
-        right    = (PAIR < 2) ? part_same[SLOT] : part_differ[SLOT];
-        subtract = FIRST_NEG ^ part_flip[SLOT];
-        valid    = part_valid[SLOT] && ((PAIR < 2) || part_cross[SLOT])
-                && (!part_data || (PAIR == 0) || (PAIR == 2));
-      end else if (part_exhaustive) begin
-        left     = part_same[ENTRY];
-        right    = part_table[GROUP];
-        subtract = 1'b0;
-        valid    = (SQ_IDX_W + 1)'(i) < part_table_lanes;
-      end else begin
-        left     = (i < ACC_LANES) ? part_pilot[i%ACC_LANES] : '0;
-        right    = '0;
-        subtract = 1'b0;
-        valid    = (i < ACC_LANES) && part_valid[i%ACC_LANES];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      trial_valid[i] <= valid;
-      if (subtract) begin
-        trial_value[i].re <= left.re - right.re;
-        trial_value[i].im <= left.im - right.im;
-      end else begin
-        trial_value[i].re <= left.re + right.re;
-        trial_value[i].im <= left.im + right.im;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Squaring lanes
-  // ===========================================================================
-
-  logic        [  SQ_LANES-1:0][POWER_W-1:0] power;
-  sbk_stat_t   [  SQ_LANES-1:0]              lane_stat;
-  logic signed [EXP_BASE_W-1:0]              exp_delay [SQUARE_LATENCY];
-
   always_ff @(posedge clk) begin
     exp_delay[0] <= trial_exp;
     for (int i = 1; i < SQUARE_LATENCY; i++) exp_delay[i] <= exp_delay[i-1];
   end
 
-  for (genvar i = 0; i < SQ_LANES; i++) begin : g_square
-    sbk_comb_square u_square (
-        .clk  (clk),
-        .value(trial_value[i]),
-        .power(power[i])
-    );
+  // ===========================================================================
+  // Slots and lanes
+  // ===========================================================================
 
-    sbk_comb_float #(
-        .WIDTH(POWER_W)
-    ) u_float (
-        .clk     (clk),
-        .value   (power[i]),
-        .exp_base(exp_delay[SQUARE_LATENCY-1]),
-        .stat    (lane_stat[i])
+  sbk_comb_sum_t [  ACC_LANES-1:0] part_pilot;
+  logic          [  ACC_LANES-1:0] part_valid;
+  logic          [  ACC_LANES-1:0] part_flip;
+  sbk_comb_sum_t [ALIGN_PICKS-1:0] part_same;
+  sbk_comb_sum_t [ALIGN_PICKS-1:0] part_differ;
+  logic          [ALIGN_PICKS-1:0] part_cross;
+  logic          [   SQ_LANES-1:0] leaf_valid;
+  sbk_stat_t     [   SQ_LANES-1:0] lane_stat;
+
+  // Candidate k of slot or lane l is lane l + ALIGN_PICKS k of the bank.
+  for (genvar s = 0; s < ALIGN_PICKS; s++) begin : g_slot
+    sbk_comb_sum_t [CANDIDATES-1:0] first;
+    sbk_comb_sum_t [CANDIDATES-1:0] second;
+    logic          [CANDIDATES-1:0] crossing;
+
+    for (genvar k = 0; k < CANDIDATES; k++) begin : g_candidate
+      assign first[k]    = bank_lanes[(s+ALIGN_PICKS*k)%ACC_LANES].first;
+      assign second[k]   = bank_lanes[(s+ALIGN_PICKS*k)%ACC_LANES].second;
+      assign crossing[k] = bank_lanes[(s+ALIGN_PICKS*k)%ACC_LANES].crossing;
+    end
+
+    sbk_comb_slot u_slot (
+        .clk               (clk),
+        .candidate_first   (first),
+        .candidate_second  (second),
+        .candidate_crossing(crossing),
+        .candidate         (bank_candidate),
+        .split             (bank_split),
+        .part_same         (part_same[s]),
+        .part_differ       (part_differ[s]),
+        .part_cross        (part_cross[s])
+    );
+  end
+
+  // Trial lane i holds the pilot sum of lane i of stage 1, which needs as
+  // many squaring lanes as accumulation lanes. Aligned trials take slot
+  // i / PAIRS, exhaustive ones table entry i % TABLE_SIZE of group
+  // i / TABLE_SIZE.
+  for (genvar i = 0; i < SQ_LANES; i++) begin : g_lane
+    localparam int SLOT = i / PAIRS;
+    localparam int ENTRY = i % TABLE_SIZE;
+    localparam int GROUP = i / TABLE_SIZE;
+
+    logic          [CANDIDATES-1:0] valid;
+    logic          [CANDIDATES-1:0] flip;
+    sbk_comb_sum_t [CANDIDATES-1:0] minority;
+    logic                           clear_valid;
+
+    for (genvar k = 0; k < CANDIDATES; k++) begin : g_candidate
+      assign valid[k]    = bank_lanes[(i+ALIGN_PICKS*k)%ACC_LANES].valid;
+      assign flip[k]     = bank_lanes[(i+ALIGN_PICKS*k)%ACC_LANES].flip;
+      assign minority[k] = bank_lanes[(i+ALIGN_PICKS*k)%ACC_LANES].minority;
+    end
+
+    assign clear_valid = bank_aligned && (i >= ALIGN_PICKS);
+
+    sbk_comb_trial_lane u_lane (
+        .clk               (clk),
+        .candidate_valid   (valid),
+        .candidate_flip    (flip),
+        .candidate_minority(minority),
+        .lane_first        (bank_lanes[i].first),
+        .candidate         (bank_candidate),
+        .pilot             (bank_pilot),
+        .clear_valid       (clear_valid),
+        .pick_sum          (pick_sum),
+        .sum_high          (half_sum_high),
+        .part_pilot        (part_pilot[i]),
+        .part_valid        (part_valid[i]),
+        .part_flip         (part_flip[i]),
+        .index             (SQ_IDX_W'(i)),
+        .aligned           (part_aligned),
+        .data              (part_data),
+        .exhaustive        (part_exhaustive),
+        .table_lanes       (part_table_lanes),
+        .slot_pilot        (part_pilot[SLOT]),
+        .slot_same         (part_same[SLOT]),
+        .slot_differ       (part_differ[SLOT]),
+        .slot_valid        (part_valid[SLOT]),
+        .slot_flip         (part_flip[SLOT]),
+        .slot_cross        (part_cross[SLOT]),
+        .entry_same        (part_same[ENTRY]),
+        .group_table       (part_table[GROUP]),
+        .exp_base          (exp_delay[SQUARE_LATENCY-1]),
+        .leaf_valid        (leaf_valid[i]),
+        .stat              (lane_stat[i])
     );
   end
 
@@ -438,16 +368,8 @@ module sbk_comb_stage2
   // Delay lines beside the lanes
   // ===========================================================================
 
-  localparam int VALID_DELAY = SQUARE_LATENCY + FLOAT_LATENCY;
-
-  logic       [SQ_LANES-1:0] valid_delay[VALID_DELAY];
-  logic       [   DELAY-1:0] go_delay;
-  pick_meta_t                meta_delay [      DELAY];
-
-  always_ff @(posedge clk) begin
-    valid_delay[0] <= trial_valid;
-    for (int i = 1; i < VALID_DELAY; i++) valid_delay[i] <= valid_delay[i-1];
-  end
+  logic       [DELAY-1:0] go_delay;
+  pick_meta_t             meta_delay[DELAY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) go_delay <= '0;
@@ -476,7 +398,7 @@ module sbk_comb_stage2
 
   always_comb begin
     for (int i = 0; i < SQ_LANES; i++) begin
-      leaf[i].valid = valid_delay[VALID_DELAY-1][i];
+      leaf[i].valid = leaf_valid[i];
       leaf[i].lane  = SQ_IDX_W'(i);
       leaf[i].stat  = lane_stat[i];
     end
