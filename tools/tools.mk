@@ -231,8 +231,8 @@ PNR_NICE         ?= nice -n 10
 
 # The flow runs in OUT/ with its own make, so none of this make's flags
 # reach it. The SDC reads SBK_TIME_RESETS from the environment.
-# $(call pnr_cmd,TOP,NETLIST,OUT,CONFIG,SDC)
-pnr_cmd = mkdir -p $(3) && cd $(3) && \
+# $(call pnr_make,TOP,NETLIST,OUT,CONFIG,SDC,TARGET,LOG)
+pnr_make = mkdir -p $(3) && cd $(3) && \
   env MAKEFLAGS= MAKELEVEL= $(PNR_NICE) make -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(4)) \
   WORK_HOME=$(abspath $(3)) \
@@ -242,8 +242,22 @@ pnr_cmd = mkdir -p $(3) && cd $(3) && \
   SBK_NETLIST=$(abspath $(2)) \
   SBK_SDC=$(abspath $(5)) \
   "SBK_MACROS=$(ASAP7_MACROS)" \
-  > $(abspath $(3))/flow.log 2>&1 || \
-  { tail -n 30 $(abspath $(3))/flow.log; exit 1; }
+  $(6) \
+  > $(abspath $(3))/$(7) 2>&1 || \
+  { tail -n 30 $(abspath $(3))/$(7); exit 1; }
+
+# $(call pnr_cmd,TOP,NETLIST,OUT,CONFIG,SDC)
+pnr_cmd = $(call pnr_make,$(1),$(2),$(3),$(4),$(5),,flow.log)
+
+# Abstract of a routed part, for a parent that holds it as a block: a LEF
+# view and one Liberty timing model per corner, beside the flow's results.
+# do-generate_abstract runs on the routed design without redoing a stage.
+# $(call pnr_abstract_cmd,TOP,NETLIST,OUT,CONFIG,SDC)
+pnr_abstract_cmd = $(call pnr_make,$(1),$(2),$(3),$(4),$(5),do-generate_abstract,abstract.log)
+
+# Path stem of the abstract that pnr_abstract_cmd writes
+# $(call pnr_abstract_stem,TOP,OUT)
+pnr_abstract_stem = $(abspath $(2))/results/asap7/$(1)/base/$(1)
 
 # $(call pnr_report_cmd,FLOW,TOP,NAME)
 pnr_report_cmd = python3 $(PNR_REPORT) $(1) --top $(2) --name $(3)
