@@ -301,8 +301,10 @@ PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     xmul-feed xmul-spectrum xmul-code xmul-sequencer \
                     xmul-queue xmul-window xmul-interlock \
                     comb-control comb-full comb-operands comb-order \
-                    comb-noise comb-planes comb-square comb-float
-LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2 comb-stage2-rest
+                    comb-noise comb-planes comb-square comb-float \
+                    comb-acc-lane comb-slot comb-trial-lane \
+                    comb-stage1-rest comb-stage2-rest
+LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2
 LAYOUTS          := $(PNR_LAYOUTS) $(LARGE_LAYOUTS)
 ax-ingest.top    := sbk_ingest_ax
 ax-ingest.files  := rtl/sbk_ax.f
@@ -344,10 +346,23 @@ comb-stage1.top    := sbk_comb_stage1
 comb-stage2.top    := sbk_comb_stage2
 comb-square.top    := sbk_comb_square
 comb-float.top     := sbk_comb_float
+comb-acc-lane.top  := sbk_comb_acc_lane
+comb-slot.top      := sbk_comb_slot
+comb-trial-lane.top := sbk_comb_trial_lane
 
-# Stage 2 without its lanes, which are laid out above
-comb-stage2-rest.top   := sbk_comb_stage2
-comb-stage2-rest.boxes := sbk_comb_square sbk_comb_float
+# The stages hold their lanes and slots as blocks, from the abstracts of
+# the layouts above, and synthesis and the equivalence check keep those
+# modules as black boxes.
+comb-stage1-rest.top    := sbk_comb_stage1
+comb-stage1-rest.blocks := comb-acc-lane
+comb-stage2-rest.top    := sbk_comb_stage2
+comb-stage2-rest.blocks := comb-slot comb-trial-lane
+PNR_PARENTS      := $(foreach l,$(LAYOUTS),$(if $($(l).blocks),$(l)))
+PNR_BLOCKS       := $(sort $(foreach l,$(PNR_PARENTS),$($(l).blocks)))
+$(foreach l,$(PNR_PARENTS),$(eval $(l).boxes := $(foreach b,$($(l).blocks),$($(b).top))))
+layout_block_stems = $(foreach b,$($(1).blocks),$(call pnr_abstract_stem,$($(b).top),$(PNR_DIR)/$(b)/flow))
+$(foreach l,$(PNR_BLOCKS),$(eval pnr-flow-$(l): export SBK_BLOCK = 1))
+$(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export SBK_BLOCKS = $(call layout_block_stems,$(l))))
 
 # The control part and the operand part have 4,273 and 4,832 pins, more
 # than the edge of a die at 40 % utilization takes.
@@ -370,7 +385,8 @@ PNR_CORES        ?= 4
         $(foreach b,$(BUILDS),pnr-synth-top-$(b) pnr-sim-$(b))
 
 # Every unit in turn, then the figures, the proofs and the netlist tests
-pnr: $(foreach l,$(PNR_LAYOUTS),pnr-$(l))
+pnr: $(foreach l,$(filter-out $(PNR_PARENTS),$(PNR_LAYOUTS)),pnr-$(l))
+	@$(MAKE) --no-print-directory $(foreach l,$(filter $(PNR_PARENTS),$(PNR_LAYOUTS)),pnr-$(l))
 	@$(MAKE) --no-print-directory pnr-report pnr-eq
 	@$(MAKE) --no-print-directory pnr-netlist
 
@@ -389,8 +405,12 @@ $(foreach l,$(LAYOUTS),pnr-$(l)): pnr-%: pnr-synth-%
 # Layout alone, from the netlist of the last pnr-synth run
 $(foreach l,$(LAYOUTS),pnr-flow-$(l)): pnr-flow-%: FORCE
 	@test -f $(PNR_DIR)/$*/synth/netlist.v || { echo "pnr $*: no netlist, run pnr-synth-$*"; exit 1; }
+	@for stem in $(call layout_block_stems,$*); do \
+	  test -f $$stem.lef || { echo "pnr $*: no block abstract $$stem.lef, run pnr on $($*.blocks)"; exit 1; }; \
+	done
 	@rm -rf $(PNR_DIR)/$*/flow
 	$(call pnr_cmd,$($*.top),$(PNR_DIR)/$*/synth/netlist.v,$(PNR_DIR)/$*/flow,$(PNR_CONFIG),$(PNR_SDC))
+	$(if $(filter $*,$(PNR_BLOCKS)),$(call pnr_abstract_cmd,$($*.top),$(PNR_DIR)/$*/synth/netlist.v,$(PNR_DIR)/$*/flow,$(PNR_CONFIG),$(PNR_SDC)))
 
 # Whole builds at the layout size, for the netlist simulation
 $(foreach b,$(BUILDS),pnr-synth-top-$(b)): pnr-synth-top-%: FORCE

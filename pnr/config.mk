@@ -4,7 +4,9 @@
 
 # The make target sets SBK_UNIT (module), SBK_NETLIST (synthesized netlist),
 # SBK_SDC and SBK_MACROS (fakeram kinds the unit holds), all as absolute
-# paths or names.
+# paths or names. A part that another layout holds as a block has
+# SBK_BLOCK=1, and that parent has SBK_BLOCKS, the path stems of the
+# blocks' abstracts.
 
 export PLATFORM               = asap7
 export DESIGN_NAME            = $(SBK_UNIT)
@@ -25,14 +27,26 @@ export CORNERS                = WC BC
 # =============================================================================
 
 SBK_MACRO_DIR                 = $(PLATFORM_DIR)
-export ADDITIONAL_LEFS        = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS        = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lib/NLDM/$(m).lib)
-export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+SBK_MACRO_LIBS                = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LEFS        = $(foreach m,$(SBK_MACROS),$(SBK_MACRO_DIR)/lef/$(m).lef) \
+                                $(addsuffix .lef,$(SBK_BLOCKS))
+export ADDITIONAL_LIBS        = $(SBK_MACRO_LIBS) $(addsuffix _WC.lib,$(SBK_BLOCKS))
+export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(SBK_MACRO_LIBS) $(addsuffix _WC.lib,$(SBK_BLOCKS))
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(SBK_MACRO_LIBS) $(addsuffix _BC.lib,$(SBK_BLOCKS))
 # The macro placer puts the halo on the pin edge alone. 8 um leaves a
 # channel for the pins of a 64-bit macro to escape on M4 and M5.
 export MACRO_PLACE_HALO       = 8 8
 export GDS_ALLOW_EMPTY        = fake.*
+
+# A block brings its supply up on M5 inside a ring, and its parent joins
+# those pins from M6 stripes, as in the platform's own block flow.
+ifeq ($(SBK_BLOCK),1)
+export PDN_TCL                = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+endif
+ifneq ($(SBK_BLOCKS),)
+export PDN_TCL                = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export ADDITIONAL_GDS         = $(addsuffix 6_final.gds,$(dir $(SBK_BLOCKS)))
+endif
 
 # =============================================================================
 # Floorplan and placement

@@ -20,8 +20,9 @@ set tech  [ord::get_db_tech]
 set grid_x [[$block findTrackGrid [$tech findLayer M5]] getGridPatternX 0]
 set grid_y [[$block findTrackGrid [$tech findLayer M4]] getGridPatternY 0]
 
+# Blocks laid out by the flow itself have pins on the tracks already.
 foreach inst [$block getInsts] {
-  if {![[$inst getMaster] isBlock]} {
+  if {![[$inst getMaster] isBlock] || ![string match fake* [[$inst getMaster] getName]]} {
     continue
   }
 
