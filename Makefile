@@ -291,10 +291,10 @@ $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 # with pnr/config.mk and syn/sbk.sdc. The data path units are the same RTL
 # in both builds and are laid out once. The FFT runs at 16 points, where it
 # falls below 40,000 cells. The spectrum multiplier and the combiner have
-# no such size, so their parts are laid out one by one, and stage 2 of the
-# combiner by one squaring lane and one float lane. Stage 1 and the rest of
-# stage 2 stay above 40,000 cells, so pnr leaves them and the whole units
-# out.
+# no such size, so their parts are laid out one by one. The stages of the
+# combiner repeat a lane or slot module: one instance of each is laid out
+# as a block with an abstract, and each stage is laid out with those
+# abstracts as macros. pnr leaves out the whole units and whole stages.
 PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     rx-sched ax-sched rx-regs ax-regs \
                     fft \
