@@ -362,14 +362,19 @@ PNR_BLOCKS       := $(sort $(foreach l,$(PNR_PARENTS),$($(l).blocks)))
 $(foreach l,$(PNR_PARENTS),$(eval $(l).boxes := $(foreach b,$($(l).blocks),$($(b).top))))
 layout_block_stems = $(foreach b,$($(1).blocks),$(call pnr_abstract_stem,$($(b).top),$(PNR_DIR)/$(b)/flow))
 $(foreach l,$(PNR_BLOCKS),$(eval pnr-flow-$(l): export SBK_BLOCK = 1))
-$(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export SBK_BLOCKS = $(call layout_block_stems,$(l))))
+$(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export SBK_BLOCKS = $$(call layout_block_stems,$(l))))
 
-# The control part and the operand part have 4,273 and 4,832 pins, more
-# than the edge of a die at 40 % utilization takes.
-comb-control.utilization  := 30
-comb-operands.utilization := 11
+# The control part and the operand part have 4,273 and 4,832 pins, and
+# the combiner stages 13,629 and 12,973, more than the edge of a die at
+# 40 % utilization takes. The blocks of a stage have pins on every edge,
+# which a halo of 4 um leaves room to reach.
+comb-control.utilization     := 30
+comb-operands.utilization    := 11
+comb-stage1-rest.utilization := 20
+comb-stage2-rest.utilization := 30
 $(foreach l,$(LAYOUTS),$(if $($(l).utilization),\
   $(eval pnr-flow-$(l): export CORE_UTILIZATION = $($(l).utilization))))
+$(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export MACRO_PLACE_HALO = 4 4))
 
 layout_files      = $(or $($(1).files),rtl/sbk_ax.f)
 layout_resets     = $(or $($(1).resets),rst_n)

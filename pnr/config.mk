@@ -35,7 +35,7 @@ export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(SBK_MACRO_LIBS) $(addsuff
 export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(SBK_MACRO_LIBS) $(addsuffix _BC.lib,$(SBK_BLOCKS))
 # The macro placer puts the halo on the pin edge alone. 8 um leaves a
 # channel for the pins of a 64-bit macro to escape on M4 and M5.
-export MACRO_PLACE_HALO       = 8 8
+export MACRO_PLACE_HALO       ?= 8 8
 export GDS_ALLOW_EMPTY        = fake.*
 
 # A block brings its supply up on M5 inside a ring, and its parent joins
@@ -45,6 +45,7 @@ export PDN_TCL                = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy
 endif
 ifneq ($(SBK_BLOCKS),)
 export PDN_TCL                = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CORE_MARGIN            = 4
 export ADDITIONAL_GDS         = $(addsuffix 6_final.gds,$(dir $(SBK_BLOCKS)))
 endif
 
