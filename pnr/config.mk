@@ -39,9 +39,12 @@ export MACRO_PLACE_HALO       ?= 8 8
 export GDS_ALLOW_EMPTY        = fake.*
 
 # A block brings its supply up on M5 inside a ring, and its parent joins
-# those pins from M6 stripes, as in the platform's own block flow.
+# those pins from M6 stripes, as in the platform's own block flow. The
+# abstract closes every layer that the block uses, so the block routes on
+# M2 to M5 and leaves M6 and M7 to the parent.
 ifeq ($(SBK_BLOCK),1)
 export PDN_TCL                = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER      = M5
 endif
 ifneq ($(SBK_BLOCKS),)
 export PDN_TCL                = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
