@@ -59,6 +59,17 @@ The negative minimum output delay stands for a 50 ps hold requirement of
 the receiving register. Every input is driven by a BUFx2 cell, every
 output carries 2 fF, and the fan-out limit of the design is 16.
 
+The two combiner stage layouts (section 5.1) place their blocks over 450
+to 550 um, and their clock trees reach the registers after about 400 ps.
+Against the ideal ``core_clk`` their inputs would miss hold by nearly that
+much, and the delay cells that mend hold at BC cost setup at WC. These
+layouts set ``SBK_PORT_CLOCK=virtual``, so that the same port delays are
+given against ``core_vclk``, a virtual clock of the same period and
+uncertainty, and the layout gives ``core_vclk`` the arrival of its own
+tree (``align_virtual_clocks -follow``). Their ports are then timed as if
+they met registers on a tree of the same depth. Synthesis and every other
+layout keep the delays against ``core_clk``.
+
 2.2 Exceptions
 --------------
 
@@ -492,8 +503,9 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
    ========= ======== ===================================================
    u_fft     155,938  The whole unit at N = 16 (``fft``)
    u_xmul    60,226   Each of its seven parts alone, at the layout size
-   u_comb    443,368  Six of its eight parts and one instance of each
-                      lane module of stage 2, alone at the layout size
+   u_comb    443,368  Each of its eight parts, its two stages with their
+                      lanes and slots as blocks, and one instance of each
+                      lane and slot module, at the layout size
    ========= ======== ===================================================
 
 The FFT is written in terms of N, and ``SBK_LAYOUT_SMALL_FFT`` sets N =
@@ -518,44 +530,68 @@ flow, settings and constraint file. These parts are listed below.
 
 .. table:: Parts laid out alone
 
-   ============== =========================== ==================================
-   Layout         Module                      Contents
-   ============== =========================== ==================================
-   xmul-feed      ``sbk_xmul_feed``           FFT input multiplexer, beat
-                                              pipeline and the spectrum product
-   xmul-spectrum  ``sbk_xmul_spectrum_store`` Signal and code spectra with
-                                              maxima
-   xmul-code      ``sbk_xmul_code_store``     Code chip store and secondary
-                                              codes
-   xmul-sequencer ``sbk_xmul_sequencer``      Slot intake and FFT frame order
-   xmul-queue     ``sbk_xmul_frame_queue``    Frames inside the FFT
-   xmul-window    ``sbk_xmul_window``         FFT output routing and window
-                                              filter
-   xmul-interlock ``sbk_xmul_interlock``      Combiner interlock, overflow and
-                                              bin ends
-   comb-control   ``sbk_comb_control``        Bin contexts, interlock, kill and
-                                              result order
-   comb-full      ``sbk_comb_full``           Full code space sums and results
-   comb-operands  ``sbk_comb_operands``       Operand alignment and register
-                                              file
-   comb-order     ``sbk_comb_order``          Phase order of ready window
-                                              indices
-   comb-noise     ``sbk_comb_noise``          Noise pass sum
-   comb-planes    ``sbk_comb_planes``         Plane buffer of 20 RAMs
-   comb-square    ``sbk_comb_square``         Power of one trial sum, one of
-                                              the 64 squaring lanes of stage 2
-   comb-float     ``sbk_comb_float``          Statistic word of one squaring
-                                              lane of stage 2
-   ============== =========================== ==================================
+   ================ =========================== ==================================
+   Layout           Module                      Contents
+   ================ =========================== ==================================
+   xmul-feed        ``sbk_xmul_feed``           FFT input multiplexer, beat
+                                                pipeline and the spectrum product
+   xmul-spectrum    ``sbk_xmul_spectrum_store`` Signal and code spectra with
+                                                maxima
+   xmul-code        ``sbk_xmul_code_store``     Code chip store and secondary
+                                                codes
+   xmul-sequencer   ``sbk_xmul_sequencer``      Slot intake and FFT frame order
+   xmul-queue       ``sbk_xmul_frame_queue``    Frames inside the FFT
+   xmul-window      ``sbk_xmul_window``         FFT output routing and window
+                                                filter
+   xmul-interlock   ``sbk_xmul_interlock``      Combiner interlock, overflow and
+                                                bin ends
+   comb-control     ``sbk_comb_control``        Bin contexts, interlock, kill and
+                                                result order
+   comb-full        ``sbk_comb_full``           Full code space sums and results
+   comb-operands    ``sbk_comb_operands``       Operand alignment and register
+                                                file
+   comb-order       ``sbk_comb_order``          Phase order of ready window
+                                                indices
+   comb-noise       ``sbk_comb_noise``          Noise pass sum
+   comb-planes      ``sbk_comb_planes``         Plane buffer of 20 RAMs
+   comb-square      ``sbk_comb_square``         Power of one trial sum, one of
+                                                the 64 squaring lanes of stage 2
+   comb-float       ``sbk_comb_float``          Statistic word of one squaring
+                                                lane of stage 2
+   comb-acc-lane    ``sbk_comb_acc_lane``       One of the 64 accumulation lanes
+                                                of stage 1, with its bank word
+   comb-slot        ``sbk_comb_slot``           Data sums of one of the 16
+                                                alignment slots of stage 2
+   comb-trial-lane  ``sbk_comb_trial_lane``     Pilot sum, trial and squaring of
+                                                one of the 64 lanes of stage 2
+   comb-stage1-rest ``sbk_comb_stage1``         Stage 1 with its lanes as blocks:
+                                                issue, masks and operand
+                                                broadcast
+   comb-stage2-rest ``sbk_comb_stage2``         Stage 2 with its slots and lanes
+                                                as blocks: picks, table entries
+                                                and the largest-statistic tree
+   ================ =========================== ==================================
 
-Stage 2 of the combiner (``sbk_comb_stage2``) holds 64 instances of each
-of its two lane modules, all with the same parameters, so one instance of
-each is laid out and stands for the 64. ``sbk_comb_float`` is laid out at
-its default width, which is the width of the stage (``WIDTH`` =
-``POWER_W``, 45 bits). Neither lane module has a reset. Stage 1
-(``sbk_comb_stage1``) and the rest of stage 2 are not laid out, see
-section 5.5. Ports that join two parts are timed at each end with the
-delays of a top-level port, as for a unit.
+The two stages of the combiner are built from modules that repeat. Stage
+1 holds 64 accumulation lanes (``sbk_comb_acc_lane``), and stage 2 holds
+16 alignment slots (``sbk_comb_slot``) and 64 trial lanes
+(``sbk_comb_trial_lane``), each trial lane with one ``sbk_comb_square``
+and one ``sbk_comb_float``. Every instance of a module has the same
+parameters and none has a reset. A trial lane receives its number as a
+constant input (``index``), so one layout of each module stands for all
+its instances. ``comb-square`` and ``comb-float`` lay out the two modules
+of a squaring lane alone, ``sbk_comb_float`` at its default width, which
+is the width of the stage (``WIDTH`` = ``POWER_W``, 45 bits).
+
+The lane and slot layouts are made as blocks, which bring their supply up
+on M5 inside a ring (``SBK_BLOCK=1`` in ``pnr/config.mk``), and each ends
+with an abstract: a LEF view and a Liberty timing model for each corner.
+The stage layouts ``comb-stage1-rest`` and ``comb-stage2-rest`` are
+synthesized with the lane and slot modules as black boxes, and place and
+route those abstracts as macros (``SBK_BLOCKS``), so the wires between a
+stage and its lanes are timed against the blocks' models. Other ports
+that join two parts are timed at each end with the delays of a top-level
+port, as for a unit.
 
 A unit's clock and reset are ``clk`` and ``rst_n``, which the constraint
 file takes in place of ``core_clk`` and ``core_rst_n``, and every port of
@@ -631,11 +667,12 @@ The make targets of the layout are listed below. The flow runs under
 The units are named ``ax-ingest``, ``rx-ingest``, ``wipe``, ``peak``,
 ``ax-sched``, ``rx-sched``, ``ax-regs``, ``rx-regs`` and ``fft``, and the
 parts by the layout names of section 5.1. ``xmul``, ``comb``,
-``comb-stage1``, ``comb-stage2`` and ``comb-stage2-rest`` can be
-synthesized and laid out by their own targets, but ``pnr`` leaves them
-out. ``comb-stage2-rest`` is stage 2 synthesized with ``sbk_comb_square``
-and ``sbk_comb_float`` kept as black boxes, and ``pnr-eq-comb-stage2-rest``
-keeps them as black boxes in the reference as well. The report of
+``comb-stage1`` and ``comb-stage2`` (the whole stages) can be synthesized
+and laid out by their own targets, but ``pnr`` leaves them out. ``pnr``
+lays out the lanes and slots before the stages, and ``pnr-flow`` of a
+stage fails while the abstract of one of its blocks is missing. The
+equivalence check of a stage keeps its blocks as black boxes in the
+reference as well. The report of
 a layout fails when a file, metric or report section that it reads is
 missing, when a net is left unrouted, and on any router DRC fault, antenna
 fault or negative slack. The files of each unit are written under
@@ -667,35 +704,38 @@ combiner and the rest of stage 2 (section 5.5).
 
 .. table:: Layouts at the layout size (``make pnr``)
 
-   ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
-   Layout         Synth.   Routed   Macros Area um2 WC     WC     BC     BC     Nets       DRC
-                  cells    cells                    setup  hold   setup  hold   routed
-   ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
-   ax-ingest      5,099    6,771    4      1,996    +326.7 +43.7  +566.2 +17.1  all 7,314  0
-   wipe           34,052   37,399   0      5,641    +154.9 +41.5  +556.3 +13.4  all 40,868 0
-   peak           37,095   41,169   0      5,746    +232.9 +43.3  +728.1 +14.2  all 42,011 0
-   ax-sched       20,854   25,805   6      4,059    +210.9 +46.3  +483.3 +14.3  all 27,910 0
-   rx-sched       20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all 25,607 0
-   rx-ingest      7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all 14,520 0
-   rx-regs        32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all 41,727 0
-   ax-regs        32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all 43,078 0
-   fft            24,091   25,980   0      3,467    +246.6 +46.7  +532.2 +19.6  all 28,341 0
-   xmul-feed      35,225   39,815   0      5,650    +263.8 +42.8  +469.9 +14.0  all 43,685 0
-   xmul-spectrum  11,588   21,290   80     31,266   +48.7  +34.4  +656.6 +15.8  all 24,033 0
-   xmul-code      11,195   16,039   20     9,186    +527.7 +56.6  +580.5 +31.3  all 16,767 0
-   xmul-sequencer 5,078    7,052    0      871      +266.5 +23.8  +460.6 +24.1  all 7,646  0
-   xmul-queue     2,022    2,220    0      309      +611.5 +40.1  +872.9 +32.1  all 2,314  0
-   xmul-window    1,606    2,068    0      248      +211.5 +30.4  +425.1 +30.7  all 2,403  0
-   xmul-interlock 1,606    1,832    0      231      +262.0 +31.4  +452.4 +26.5  all 1,999  0
-   comb-control   26,735   34,436   0      4,380    +224.3 +40.6  +430.6 +23.9  all 35,188 0
-   comb-full      23,450   27,041   0      3,818    +325.1 +41.6  +480.8 +14.1  all 29,930 0
-   comb-operands  12,976   15,627   0      1,889    +217.7 +48.7  +700.9 +16.7  all 20,247 0
-   comb-order     11,554   11,962   0      1,700    +625.1 +50.7  +880.1 +16.8  all 11,990 0
-   comb-noise     4,436    4,760    0      687      +231.8 +38.6  +857.4 +15.7  all 5,409  0
-   comb-planes    3,908    14,172   40     16,042   +470.8 +61.6  +807.8 +26.7  all 17,790 0
-   comb-square    2,574    2,792    0      427      +252.4 +37.3  +708.7 +15.6  all 3,394  0
-   comb-float     464      570      0      75       +321.7 +38.8  +743.2 +13.2  all 632    0
-   ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
+   =============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
+   Layout          Synth.   Routed   Macros Area um2 WC     WC     BC     BC     Nets       DRC
+                   cells    cells                    setup  hold   setup  hold   routed
+   =============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
+   ax-ingest       5,099    6,771    4      1,996    +326.7 +43.7  +566.2 +17.1  all 7,314  0
+   wipe            34,052   37,399   0      5,641    +154.9 +41.5  +556.3 +13.4  all 40,868 0
+   peak            37,095   41,169   0      5,746    +232.9 +43.3  +728.1 +14.2  all 42,011 0
+   ax-sched        20,854   25,805   6      4,059    +210.9 +46.3  +483.3 +14.3  all 27,910 0
+   rx-sched        20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all 25,607 0
+   rx-ingest       7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all 14,520 0
+   rx-regs         32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all 41,727 0
+   ax-regs         32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all 43,078 0
+   fft             24,091   25,980   0      3,467    +246.6 +46.7  +532.2 +19.6  all 28,341 0
+   xmul-feed       35,225   39,815   0      5,650    +263.8 +42.8  +469.9 +14.0  all 43,685 0
+   xmul-spectrum   11,588   21,290   80     31,266   +48.7  +34.4  +656.6 +15.8  all 24,033 0
+   xmul-code       11,195   16,039   20     9,186    +527.7 +56.6  +580.5 +31.3  all 16,767 0
+   xmul-sequencer  5,078    7,052    0      871      +266.5 +23.8  +460.6 +24.1  all 7,646  0
+   xmul-queue      2,022    2,220    0      309      +611.5 +40.1  +872.9 +32.1  all 2,314  0
+   xmul-window     1,606    2,068    0      248      +211.5 +30.4  +425.1 +30.7  all 2,403  0
+   xmul-interlock  1,606    1,832    0      231      +262.0 +31.4  +452.4 +26.5  all 1,999  0
+   comb-control    26,735   34,436   0      4,380    +224.3 +40.6  +430.6 +23.9  all 35,188 0
+   comb-full       23,450   27,041   0      3,818    +325.1 +41.6  +480.8 +14.1  all 29,930 0
+   comb-operands   12,976   15,627   0      1,889    +217.7 +48.7  +700.9 +16.7  all 20,247 0
+   comb-order      11,554   11,962   0      1,700    +625.1 +50.7  +880.1 +16.8  all 11,990 0
+   comb-noise      4,436    4,760    0      687      +231.8 +38.6  +857.4 +15.7  all 5,409  0
+   comb-planes     3,908    14,172   40     16,042   +470.8 +61.6  +807.8 +26.7  all 17,790 0
+   comb-square     2,574    2,792    0      427      +252.4 +37.3  +708.7 +15.6  all 3,394  0
+   comb-float      464      570      0      75       +321.7 +38.8  +743.2 +13.2  all 632    0
+   comb-acc-lane   1,475    1,749    0      229      +299.8 +66.3  +721.1 +25.5  all 1,917  0
+   comb-slot       1,494    2,020    0      250      +308.4 +46.6  +729.0 +16.0  all 2,570  0
+   comb-trial-lane 4,139    4,944    0      697      +282.0 +33.6  +722.9 +15.6  all 6,221  0
+   =============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
 
 Slacks are in picoseconds. No layout has an antenna fault. The hold slack
 at the fast corner (BC) is the smallest figure of every unit, at 12 to 24
@@ -721,34 +761,37 @@ within its budget of 3,000 s fails. The results are listed below.
 
 .. table:: Equivalence of the routed netlists (``make pnr-eq``)
 
-   ============== ============ ============ =====================================
-   Layout         Result       Proof time   An x of the RTL
-   ============== ============ ============ =====================================
-   ax-ingest      Equivalent   27 s         Any value (constant x in the RTL)
-   wipe           Equivalent   222 s        Any value (constant x in the RTL)
-   peak           Equivalent   308 s        Must agree (none found)
-   ax-sched       Equivalent   166 s        Any value (constant x in the RTL)
-   rx-sched       Equivalent   195 s        Any value (constant x in the RTL)
-   rx-ingest      Equivalent   28 s         Any value (constant x in the RTL)
-   rx-regs        Equivalent   195 s        Any value (constant x in the RTL)
-   ax-regs        Equivalent   140 s        Any value (constant x in the RTL)
-   fft            Equivalent   211 s        Any value (constant x in the RTL)
-   xmul-feed      Equivalent   60 s         Any value (constant x in the RTL)
-   xmul-spectrum  Equivalent   107 s        Must agree (none found)
-   xmul-code      Equivalent   258 s        Any value (constant x in the RTL)
-   xmul-sequencer Equivalent   47 s         Any value (constant x in the RTL)
-   xmul-queue     Equivalent   14 s         Any value (constant x in the RTL)
-   xmul-window    Equivalent   11 s         Must agree (none found)
-   xmul-interlock Equivalent   10 s         Any value (constant x in the RTL)
-   comb-control   Equivalent   69 s         Any value (constant x in the RTL)
-   comb-full      Equivalent   21 s         Must agree (none found)
-   comb-operands  Equivalent   24 s         Must agree (none found)
-   comb-order     Equivalent   50 s         Must agree (none found)
-   comb-noise     Equivalent   17 s         Must agree (none found)
-   comb-planes    Equivalent   9 s          Must agree (none found)
-   comb-square    Equivalent   4 s          Must agree (none found)
-   comb-float     Equivalent   6 s          Must agree (none found)
-   ============== ============ ============ =====================================
+   =============== ============ ============ =====================================
+   Layout          Result       Proof time   An x of the RTL
+   =============== ============ ============ =====================================
+   ax-ingest       Equivalent   27 s         Any value (constant x in the RTL)
+   wipe            Equivalent   222 s        Any value (constant x in the RTL)
+   peak            Equivalent   308 s        Must agree (none found)
+   ax-sched        Equivalent   166 s        Any value (constant x in the RTL)
+   rx-sched        Equivalent   195 s        Any value (constant x in the RTL)
+   rx-ingest       Equivalent   28 s         Any value (constant x in the RTL)
+   rx-regs         Equivalent   195 s        Any value (constant x in the RTL)
+   ax-regs         Equivalent   140 s        Any value (constant x in the RTL)
+   fft             Equivalent   211 s        Any value (constant x in the RTL)
+   xmul-feed       Equivalent   60 s         Any value (constant x in the RTL)
+   xmul-spectrum   Equivalent   107 s        Must agree (none found)
+   xmul-code       Equivalent   258 s        Any value (constant x in the RTL)
+   xmul-sequencer  Equivalent   47 s         Any value (constant x in the RTL)
+   xmul-queue      Equivalent   14 s         Any value (constant x in the RTL)
+   xmul-window     Equivalent   11 s         Must agree (none found)
+   xmul-interlock  Equivalent   10 s         Any value (constant x in the RTL)
+   comb-control    Equivalent   69 s         Any value (constant x in the RTL)
+   comb-full       Equivalent   21 s         Must agree (none found)
+   comb-operands   Equivalent   24 s         Must agree (none found)
+   comb-order      Equivalent   50 s         Must agree (none found)
+   comb-noise      Equivalent   17 s         Must agree (none found)
+   comb-planes     Equivalent   9 s          Must agree (none found)
+   comb-square     Equivalent   4 s          Must agree (none found)
+   comb-float      Equivalent   6 s          Must agree (none found)
+   comb-acc-lane   Equivalent   14 s         Must agree (none found)
+   comb-slot       Equivalent   13 s         Must agree (none found)
+   comb-trial-lane Equivalent   24 s         Must agree (none found)
+   =============== ============ ============ =====================================
 
 Where the reference holds an x, the check lets the netlist take any value
 there, because the RTL gives none. ``rx-ingest`` has two clocks, so its
@@ -765,36 +808,14 @@ its eight cores, so their times are wall times under that load.
 5.5 Parts Not Laid Out
 ----------------------
 
-Stage 1 of the combiner and the rest of stage 2 are above 40,000 cells
-even alone, so they have not been laid out. Stage 1 instantiates no
-module. Its 64 accumulation lanes are written in a generate loop of the
-stage module, so it cannot be split along a module boundary without a
-change to the RTL. In stage 2 the squaring and float lanes are modules
-and are laid out (section 5.1), but the selection of the lanes of stage 1
-for the trials, the 64 trial adders and the tree that picks the largest
-statistic are written in the stage module itself. With the two lane
-modules kept as black boxes, that rest is still above 40,000 cells. The
-cells synthesized at the layout size are given below.
-
-.. table:: Combiner parts above 40,000 cells at the layout size
-
-   ================ ======== ===============================================
-   Part             Cells    Contents
-   ================ ======== ===============================================
-   comb-stage1      99,817   64 accumulation lanes
-   comb-stage2-rest 100,576  Selection of 64 of the lanes of stage 1 each
-                             cycle, 64 trial adders and the tree of the
-                             largest statistic
-   comb-stage2      281,909  The rest of stage 2 and 64 instances of each
-                             lane module
-   ================ ======== ===============================================
-
-The cells were counted by ``make pnr-synth-comb-stage1``, ``make
-pnr-synth-comb-stage2-rest`` and ``make pnr-synth-comb-stage2``. The count
-of the rest leaves out its 128 black boxes. The units have not been
+Every part of the combiner is below 40,000 cells at the layout size and is
+laid out (section 5.1). The stages are laid out around their blocks and
+not in one piece. Stage 1 synthesized whole at the layout size has
+102,524 cells (``make pnr-synth-comb-stage1``). The units have not been
 assembled into a layout of a whole build, so the wires between units, and
-between the parts of ``u_xmul`` and ``u_comb``, are not timed. Each end of
-such a wire is timed against the port delays of section 2.1 alone.
+between the parts of ``u_xmul`` and ``u_comb`` other than a stage and its
+blocks, are not timed. Each end of such a wire is timed against the port
+delays of section 2.1 alone.
 
 5.6 Netlist Simulation
 ----------------------

@@ -328,6 +328,16 @@ up to 64 alignments, one a lane. The second stage has 64 squaring lanes,
 and each cycle it takes one pick of up to 64 hypotheses from the round's
 bank. The modes use the lanes as listed below.
 
+Each accumulation lane is a module (``sbk_comb_acc_lane``) that holds its
+own word of the bank. In dual and data modes, lane ``i`` of pick ``t``
+of the second stage reads bank lane ``(i + 16 t) mod 64``, and in the
+other modes lane ``i``, so each module of the second stage chooses from
+four bank lanes. The 16 alignment slots (``sbk_comb_slot``) form the data
+sums ``D1 + D2`` and ``D1 - D2``, and the 64 trial lanes
+(``sbk_comb_trial_lane``) form the pilot sum, the hypothesis, its square
+and its statistic word. The table entries of exhaustive mode and the
+tree of the largest statistic stay in the stage module.
+
 .. table:: Lane use per mode
 
    =========== ================================== ==========================
