@@ -371,15 +371,10 @@ $(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export SBK_BLOCKS = $$(call lay
 comb-control.utilization     := 30
 comb-operands.utilization    := 11
 comb-stage1-rest.utilization := 20
-comb-stage2-rest.utilization := 40
+comb-stage2-rest.utilization := 30
 $(foreach l,$(LAYOUTS),$(if $($(l).utilization),\
   $(eval pnr-flow-$(l): export CORE_UTILIZATION = $($(l).utilization))))
 $(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export MACRO_PLACE_HALO = 4 4))
-
-# Stage 2 times its ports against a virtual clock that follows its tree
-# (syn/sbk.sdc). Stage 1 with the same setting and at 30 % did not route.
-pnr-flow-comb-stage2-rest: export SBK_PORT_CLOCK = virtual
-pnr-flow-comb-stage2-rest: export PNR_ALIGN_VIRTUAL_CLOCKS = 1
 
 layout_files      = $(or $($(1).files),rtl/sbk_ax.f)
 layout_resets     = $(or $($(1).resets),rst_n)

@@ -49,23 +49,10 @@ if {$receiver} {
   set core_inputs     [delete_from_list $core_inputs $fe_inputs]
 }
 
-# A layout that places blocks over several hundred microns has a clock
-# tree of about 400 ps, and ports timed against the ideal core_clk then
-# miss hold by that much. Such a layout sets SBK_PORT_CLOCK=virtual, and
-# its core ports are timed against core_vclk, whose latency the layout
-# aligns with the tree, as for ports that meet registers of the same tree.
-set port_clock        core_clk
-if {[info exists ::env(SBK_PORT_CLOCK)] && $::env(SBK_PORT_CLOCK) eq "virtual"} {
-  create_clock -name core_vclk -period $core_period
-  set_clock_uncertainty -setup 40.0 [get_clocks core_vclk]
-  set_clock_uncertainty -hold  10.0 [get_clocks core_vclk]
-  set port_clock      core_vclk
-}
-
-set_input_delay  -clock $port_clock -max [expr {$input_max_share  * $core_period}] $core_inputs
-set_input_delay  -clock $port_clock -min [expr {$input_min_share  * $core_period}] $core_inputs
-set_output_delay -clock $port_clock -max [expr {$output_max_share * $core_period}] [all_outputs]
-set_output_delay -clock $port_clock -min [expr {$output_min_share * $core_period}] [all_outputs]
+set_input_delay  -clock core_clk -max [expr {$input_max_share  * $core_period}] $core_inputs
+set_input_delay  -clock core_clk -min [expr {$input_min_share  * $core_period}] $core_inputs
+set_output_delay -clock core_clk -max [expr {$output_max_share * $core_period}] [all_outputs]
+set_output_delay -clock core_clk -min [expr {$output_min_share * $core_period}] [all_outputs]
 
 if {$receiver} {
   set_input_delay -clock fe_clk -max [expr {$input_max_share * $fe_period}] $fe_inputs
