@@ -493,8 +493,8 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
    u_fft     155,938  The whole unit at N = 16 (``fft``)
    u_xmul    60,226   Each of its seven parts alone, at the layout size
    u_comb    443,368  Each of its eight parts, its two stages with their
-                      lanes and slots as blocks, and one instance of each
-                      lane and slot module, at the layout size
+                      lanes and slots as blocks (stage 2 not routed), and
+                      one instance of each lane and slot module
    ========= ======== ===================================================
 
 The FFT is written in terms of N, and ``SBK_LAYOUT_SMALL_FFT`` sets N =
@@ -667,7 +667,8 @@ The make targets of the layout are listed below. The flow runs under
                            ``pnr-report``, ``pnr-eq`` and ``pnr-netlist``
    ``pnr-UNIT``            Synthesis and layout of one unit
    ``pnr-synth-UNIT``      Synthesis of one unit alone
-   ``pnr-flow-UNIT``       Layout of the last netlist of ``pnr-synth-UNIT``
+   ``pnr-flow-UNIT``       Layout of the last netlist of ``pnr-synth-UNIT``,
+                           and the abstract of a lane or slot block
    ``pnr-report``          Figures of every layout
    ``pnr-eq``              Equivalence of every routed netlist with its RTL
    ``pnr-synth-top-BUILD`` Synthesis of a whole build at the layout size
@@ -710,12 +711,13 @@ the spectrum product was split over one more stage and the squaring lanes
 were sliced in 4-bit pieces, with synthesis aiming at 85 % of the period
 (section 3). Those three layouts took about three minutes each, three at
 a time on a lightly loaded machine. The other rows were synthesized with
-the earlier aim of 90 %. The last five rows, the lane and slot blocks of
-the combiner and its two stages, were laid out on this revision by
+the earlier aim of 90 %. The last four rows, the lane and slot blocks of
+the combiner and its first stage, were laid out on this revision by
 ``make pnr-comb-acc-lane`` and the like, on two threads each, two at a
 time on a loaded machine. A block took two to three minutes and its
-abstract about as long again. Every layout of section 5.1 has been laid
-out, so both builds are covered.
+abstract about as long again. Every layout of section 5.1 but
+``comb-stage2-rest`` has been laid out, so both builds are covered but for
+that part.
 
 .. table:: Layouts at the layout size (``make pnr``)
 
@@ -780,6 +782,19 @@ route: repair after global routing added 139,000 buffers, and global
 routing was left with an overflow. The miss is listed among the known
 issues of the README.
 
+``comb-stage2-rest`` has not been routed. It places 64 trial-lane and 16
+slot blocks, and its clock tree reached the registers after 419 to 731
+ps, with 313 ps of skew. In the attempt that timed its ports against a
+virtual clock following the tree, at 40 % utilization on a die of 560
+um, repair after the clock tree left setup 378 ps short (from the input
+``bank_token`` to the ``split`` pin of a slot block) and hold 642 ps
+short, when hold repair stopped at its limit of 39,268 delay cells. Global
+routing then had an overflow on 7,183 gcell edges, and the run was
+stopped during the repair that follows it. An earlier attempt, with the
+ports against ``core_clk`` at 30 %, was stopped at macro placement when
+the port timing was changed, and a run of that setting again had not
+finished when these figures were written.
+
 5.4 Equivalence
 ---------------
 
@@ -841,9 +856,10 @@ its eight cores, so their times are wall times under that load.
 5.5 Parts Not Laid Out
 ----------------------
 
-Every part of the combiner is below 40,000 cells at the layout size and is
-laid out (section 5.1). The stages are laid out around their blocks and
-not in one piece. Stage 1 synthesized whole at the layout size has
+Every part of the combiner is below 40,000 cells at the layout size. All
+are laid out but stage 2 around its blocks (``comb-stage2-rest``, 15,426
+cells in synthesis), which has not been routed (section 5.3). The stages
+are laid out around their blocks and not in one piece. Stage 1 synthesized whole at the layout size has
 102,524 cells (``make pnr-synth-comb-stage1``). The units have not been
 assembled into a layout of a whole build, so the wires between units, and
 between the parts of ``u_xmul`` and ``u_comb`` other than a stage and its
