@@ -790,10 +790,16 @@ um, repair after the clock tree left setup 378 ps short (from the input
 ``bank_token`` to the ``split`` pin of a slot block) and hold 642 ps
 short, when hold repair stopped at its limit of 39,268 delay cells. Global
 routing then had an overflow on 7,183 gcell edges, and the run was
-stopped during the repair that follows it. An earlier attempt, with the
-ports against ``core_clk`` at 30 %, was stopped at macro placement when
-the port timing was changed, and a run of that setting again had not
-finished when these figures were written.
+stopped during the repair that follows it. The setting that the Makefile
+holds, ports against ``core_clk`` at 30 % on a die of 645 um, was run
+once more (a first run of it had been stopped at macro placement). After
+the clock tree (531 to 833 ps, 303 ps of skew) and its repair, setup was
+1,159 ps short on a path from a slot block to the ``slot_differ`` pin of
+a trial-lane block across the die, and hold 728 ps short after 61,433
+delay cells, and the run was stopped during global routing. A trial lane
+adds the sums of slot i / 4 in its first stage, so each slot and its four
+trial lanes would have to be placed together. The miss is listed among
+the known issues of the README.
 
 5.4 Equivalence
 ---------------
