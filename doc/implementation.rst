@@ -493,8 +493,9 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
    u_fft     155,938  Each of its modules alone, at the layout size,
                       and the whole unit at N = 16 (``fft``)
    u_xmul    60,226   Each of its seven parts alone, at the layout size
-   u_comb    443,368  Six of its eight parts and one instance of each
-                      lane module of stage 2, alone at the layout size
+   u_comb    443,368  Each of its eight parts, its two stages with their
+                      lanes and slots as blocks (stage 2 not routed), and
+                      one instance of each lane and slot module
    ========= ======== ===================================================
 
 At the layout size the FFT has twelve stages: ten delay-line stages
@@ -565,44 +566,68 @@ flow, settings and constraint file. These parts are listed below.
 
 .. table:: Parts laid out alone
 
-   ============== =========================== ==================================
-   Layout         Module                      Contents
-   ============== =========================== ==================================
-   xmul-feed      ``sbk_xmul_feed``           FFT input multiplexer, beat
-                                              pipeline and the spectrum product
-   xmul-spectrum  ``sbk_xmul_spectrum_store`` Signal and code spectra with
-                                              maxima
-   xmul-code      ``sbk_xmul_code_store``     Code chip store and secondary
-                                              codes
-   xmul-sequencer ``sbk_xmul_sequencer``      Slot intake and FFT frame order
-   xmul-queue     ``sbk_xmul_frame_queue``    Frames inside the FFT
-   xmul-window    ``sbk_xmul_window``         FFT output routing and window
-                                              filter
-   xmul-interlock ``sbk_xmul_interlock``      Combiner interlock, overflow and
-                                              bin ends
-   comb-control   ``sbk_comb_control``        Bin contexts, interlock, kill and
-                                              result order
-   comb-full      ``sbk_comb_full``           Full code space sums and results
-   comb-operands  ``sbk_comb_operands``       Operand alignment and register
-                                              file
-   comb-order     ``sbk_comb_order``          Phase order of ready window
-                                              indices
-   comb-noise     ``sbk_comb_noise``          Noise pass sum
-   comb-planes    ``sbk_comb_planes``         Plane buffer of 20 RAMs
-   comb-square    ``sbk_comb_square``         Power of one trial sum, one of
-                                              the 64 squaring lanes of stage 2
-   comb-float     ``sbk_comb_float``          Statistic word of one squaring
-                                              lane of stage 2
-   ============== =========================== ==================================
+   ================ =========================== ==================================
+   Layout           Module                      Contents
+   ================ =========================== ==================================
+   xmul-feed        ``sbk_xmul_feed``           FFT input multiplexer, beat
+                                                pipeline and the spectrum product
+   xmul-spectrum    ``sbk_xmul_spectrum_store`` Signal and code spectra with
+                                                maxima
+   xmul-code        ``sbk_xmul_code_store``     Code chip store and secondary
+                                                codes
+   xmul-sequencer   ``sbk_xmul_sequencer``      Slot intake and FFT frame order
+   xmul-queue       ``sbk_xmul_frame_queue``    Frames inside the FFT
+   xmul-window      ``sbk_xmul_window``         FFT output routing and window
+                                                filter
+   xmul-interlock   ``sbk_xmul_interlock``      Combiner interlock, overflow and
+                                                bin ends
+   comb-control     ``sbk_comb_control``        Bin contexts, interlock, kill and
+                                                result order
+   comb-full        ``sbk_comb_full``           Full code space sums and results
+   comb-operands    ``sbk_comb_operands``       Operand alignment and register
+                                                file
+   comb-order       ``sbk_comb_order``          Phase order of ready window
+                                                indices
+   comb-noise       ``sbk_comb_noise``          Noise pass sum
+   comb-planes      ``sbk_comb_planes``         Plane buffer of 20 RAMs
+   comb-square      ``sbk_comb_square``         Power of one trial sum, one of
+                                                the 64 squaring lanes of stage 2
+   comb-float       ``sbk_comb_float``          Statistic word of one squaring
+                                                lane of stage 2
+   comb-acc-lane    ``sbk_comb_acc_lane``       One of the 64 accumulation lanes
+                                                of stage 1, with its bank word
+   comb-slot        ``sbk_comb_slot``           Data sums of one of the 16
+                                                alignment slots of stage 2
+   comb-trial-lane  ``sbk_comb_trial_lane``     Pilot sum, trial and squaring of
+                                                one of the 64 lanes of stage 2
+   comb-stage1-rest ``sbk_comb_stage1``         Stage 1 with its lanes as blocks:
+                                                issue, masks and operand
+                                                broadcast
+   comb-stage2-rest ``sbk_comb_stage2``         Stage 2 with its slots and lanes
+                                                as blocks: picks, table entries
+                                                and the largest-statistic tree
+   ================ =========================== ==================================
 
-Stage 2 of the combiner (``sbk_comb_stage2``) holds 64 instances of each
-of its two lane modules, all with the same parameters, so one instance of
-each is laid out and stands for the 64. ``sbk_comb_float`` is laid out at
-its default width, which is the width of the stage (``WIDTH`` =
-``POWER_W``, 45 bits). Neither lane module has a reset. Stage 1
-(``sbk_comb_stage1``) and the rest of stage 2 are not laid out, see
-section 5.5. Ports that join two parts are timed at each end with the
-delays of a top-level port, as for a unit.
+The two stages of the combiner are built from modules that repeat. Stage
+1 holds 64 accumulation lanes (``sbk_comb_acc_lane``), and stage 2 holds
+16 alignment slots (``sbk_comb_slot``) and 64 trial lanes
+(``sbk_comb_trial_lane``), each trial lane with one ``sbk_comb_square``
+and one ``sbk_comb_float``. Every instance of a module has the same
+parameters and none has a reset. A trial lane receives its number as a
+constant input (``index``), so one layout of each module stands for all
+its instances. ``comb-square`` and ``comb-float`` lay out the two modules
+of a squaring lane alone, ``sbk_comb_float`` at its default width, which
+is the width of the stage (``WIDTH`` = ``POWER_W``, 45 bits).
+
+The lane and slot layouts are made as blocks, which bring their supply up
+on M5 inside a ring (``SBK_BLOCK=1`` in ``pnr/config.mk``), and each ends
+with an abstract: a LEF view and a Liberty timing model for each corner.
+The stage layouts ``comb-stage1-rest`` and ``comb-stage2-rest`` are
+synthesized with the lane and slot modules as black boxes, and place and
+route those abstracts as macros (``SBK_BLOCKS``), so the wires between a
+stage and its lanes are timed against the blocks' models. Other ports
+that join two parts are timed at each end with the delays of a top-level
+port, as for a unit.
 
 A unit's clock and reset are ``clk`` and ``rst_n``, which the constraint
 file takes in place of ``core_clk`` and ``core_rst_n``, and every port of
@@ -635,13 +660,36 @@ following table.
                                           macro, which sit on one edge
    HOLD_SLACK_MARGIN       15 ps          Hold repair aims at 15 ps of
                                           slack before routing
-   POST_MACRO_PLACE_TCL    macro_grid.tcl Macro pins between M5 tracks
+   POST_MACRO_PLACE_TCL    macro_grid.tcl Fakeram pins between M5 tracks
    POST_FINAL_REPORT_TCL   corners.tcl    Worst paths at each corner
    ======================= ============== ====================================
 
-Two parts have more pins than the edge of such a die takes, so
-``comb-control`` (4,273 pins) is placed at 30 % and ``comb-operands``
-(4,832 pins) at 11 % utilization. The Makefile sets these per layout.
+The lane and slot blocks of the combiner and the two stages that hold them
+differ from these settings as listed below.
+
+.. table:: Settings of the combiner blocks and stages
+
+   ======================= ============================== ====================
+   Setting                 Value                          Reason
+   ======================= ============================== ====================
+   PDN_TCL, block          ``BLOCK_grid_strategy.tcl``    Supply pins on M5
+                                                          inside a ring
+   MAX_ROUTING_LAYER,      M5                             Leaves M6 and M7
+   block                                                  over a block to the
+                                                          stage
+   PDN_TCL, stage          ``BLOCKS_grid_strategy.tcl``   M6 stripes join the
+                                                          blocks' M5 pins
+   CORE_MARGIN, stage      4 um                           Room for the M5 and
+                                                          M6 ring
+   MACRO_PLACE_HALO, stage 4 um                           Pins on every edge
+                                                          of a block
+   ======================= ============================== ====================
+
+Four parts have more pins than the edge of such a die takes, so
+``comb-control`` (4,273 pins) is placed at 30 %, ``comb-operands`` (4,832
+pins) at 11 %, ``comb-stage1-rest`` (13,629 pins) at 20 % and
+``comb-stage2-rest`` (12,973 pins) at 30 % utilization. The Makefile sets
+these per layout.
 
 Every macro is moved after macro placement, by less than half a track
 pitch, so that its M4 pins are centred on M4 tracks and lie midway
@@ -666,7 +714,8 @@ The make targets of the layout are listed below. The flow runs under
                            ``pnr-report``, ``pnr-eq`` and ``pnr-netlist``
    ``pnr-UNIT``            Synthesis and layout of one unit
    ``pnr-synth-UNIT``      Synthesis of one unit alone
-   ``pnr-flow-UNIT``       Layout of the last netlist of ``pnr-synth-UNIT``
+   ``pnr-flow-UNIT``       Layout of the last netlist of ``pnr-synth-UNIT``,
+                           and the abstract of a lane or slot block
    ``pnr-report``          Figures of every layout
    ``pnr-eq``              Equivalence of every routed netlist with its RTL
    ``pnr-synth-top-BUILD`` Synthesis of a whole build at the layout size
@@ -678,14 +727,15 @@ The make targets of the layout are listed below. The flow runs under
 The units are named ``ax-ingest``, ``rx-ingest``, ``wipe``, ``peak``,
 ``ax-sched``, ``rx-sched``, ``ax-regs``, ``rx-regs`` and ``fft``, and the
 parts by the layout names of section 5.1. ``xmul``, ``comb``,
-``comb-stage1``, ``comb-stage2`` and ``comb-stage2-rest`` can be
-synthesized and laid out by their own targets, but ``pnr`` leaves them
-out. ``comb-stage2-rest`` is stage 2 synthesized with ``sbk_comb_square``
-and ``sbk_comb_float`` kept as black boxes, and ``pnr-eq-comb-stage2-rest``
-keeps them as black boxes in the reference as well. The report of a
-layout fails when a file, metric or report section that it
-reads is missing, when a net is left unrouted, and on any router DRC
-fault, antenna fault or negative slack. The files of each unit are written under
+``comb-stage1`` and ``comb-stage2`` (the whole stages) can be synthesized
+and laid out by their own targets, but ``pnr`` leaves them out. ``pnr``
+lays out the lanes and slots before the stages, and ``pnr-flow`` of a
+stage fails while the abstract of one of its blocks is missing. The
+equivalence check of a stage keeps its blocks as black boxes in the
+reference as well. The report of
+a layout fails when a file, metric or report section that it reads is
+missing, when a net is left unrouted, and on any router DRC fault, antenna
+fault or negative slack. The files of each unit are written under
 ``build/pnr/UNIT`` (``synth``, ``flow``, ``eq`` and ``summary.txt``).
 
 5.3 Results
@@ -713,78 +763,122 @@ and laid out one or two at a time on two threads each, on a machine
 loaded well past its eight cores, and took one to three minutes each.
 The row of ``fft`` was measured again in the same way after its frame
 table, input control and output queue became a module of their own.
-The other rows were synthesized with the earlier aim of 90 %. Every
-layout of section 5.1 has been laid out, so both builds are covered but
-for stage 1 of the combiner and the rest of stage 2 (section 5.5).
+The other rows were synthesized with the earlier aim of 90 %. The last
+four rows, the lane and slot blocks of
+the combiner and its first stage, were laid out on this revision by
+``make pnr-comb-acc-lane`` and the like, on two threads each, two at a
+time on a loaded machine. A block took two to three minutes and its
+abstract about as long again. Every layout of section 5.1 but
+``comb-stage2-rest`` has been laid out, so both builds are covered but for
+that part.
 
 .. table:: Layouts at the layout size (``make pnr``)
 
-   ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
-   Layout         Synth.   Routed   Macros Area um2 WC     WC     BC     BC     Nets       DRC
-                  cells    cells                    setup  hold   setup  hold   routed
-   ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
-   ax-ingest      5,099    6,771    4      1,996    +326.7 +43.7  +566.2 +17.1  all 7,314  0
-   wipe           34,052   37,399   0      5,641    +154.9 +41.5  +556.3 +13.4  all 40,868 0
-   peak           37,095   41,169   0      5,746    +232.9 +43.3  +728.1 +14.2  all 42,011 0
-   ax-sched       20,854   25,805   6      4,059    +210.9 +46.3  +483.3 +14.3  all 27,910 0
-   rx-sched       20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all 25,607 0
-   rx-ingest      7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all 14,520 0
-   rx-regs        32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all 41,727 0
-   ax-regs        32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all 43,078 0
-   fft            24,249   26,003   0      3,484    +278.0 +44.1  +501.8 +17.7  all 28,211 0
-   fft-stage0     6,239    7,239    9      4,157    +341.8 +45.0  +761.7 +14.5  all 7,816  0
-   fft-stage1     6,180    6,983    5      2,724    +321.2 +33.8  +750.5 +24.6  all 7,595  0
-   fft-stage2     6,182    7,074    5      2,741    +339.8 +39.4  +755.9 +16.1  all 7,674  0
-   fft-stage3     6,247    7,166    5      2,736    +342.9 +40.9  +759.8 +16.0  all 7,772  0
-   fft-stage4     6,164    6,951    5      2,715    +330.6 +50.2  +747.8 +17.9  all 7,554  0
-   fft-stage5     10,120   10,956   0      1,471    +207.2 +48.9  +694.5 +22.5  all 11,223 0
-   fft-stage6     6,520    7,014    0      910      +242.9 +48.6  +709.6 +21.9  all 7,272  0
-   fft-stage7     4,604    4,996    0      629      +240.8 +44.6  +703.1 +24.0  all 5,287  0
-   fft-stage8     3,714    4,082    0      496      +273.1 +48.0  +715.1 +24.9  all 4,392  0
-   fft-stage9     3,205    3,549    0      420      +240.1 +42.0  +708.8 +32.9  all 3,846  0
-   fft-stage10    1,578    1,899    0      211      +262.0 +46.4  +713.7 +26.7  all 2,118  0
-   fft-stage11    1,576    1,900    0      210      +253.3 +46.9  +703.4 +33.3  all 2,113  0
-   fft-rotate0    1,152    1,487    0      166      +335.7 +30.4  +753.0 +31.8  all 1,646  0
-   fft-rotate2    1,122    1,459    0      165      +369.4 +31.2  +770.1 +31.4  all 1,618  0
-   fft-rotate4    1,119    1,461    0      164      +375.6 +35.2  +771.6 +31.5  all 1,620  0
-   fft-rotate6    1,098    1,442    0      162      +357.3 +30.9  +763.7 +31.1  all 1,601  0
-   fft-rotate8    1,101    1,440    0      160      +372.0 +33.5  +771.7 +31.3  all 1,599  0
-   fft-rotate10   582      908      0      108      +362.7 +27.9  +763.3 +31.2  all 1,067  0
-   fft-twiddle1   23,208   24,901   0      3,228    +305.1 +49.0  +785.9 +26.0  all 27,740 0
-   fft-twiddle3   20,622   22,156   0      2,956    +283.5 +34.2  +835.1 +25.9  all 25,139 0
-   fft-twiddle5   19,722   21,141   0      2,860    +281.4 +39.7  +841.3 +24.5  all 24,024 0
-   fft-twiddle7   18,928   20,427   0      2,753    +286.4 +39.8  +872.4 +26.9  all 23,210 0
-   fft-twiddle9   11,861   12,929   0      1,720    +296.0 +43.9  +895.8 +26.0  all 14,593 0
-   fft-frames     2,810    3,718    0      489      +479.3 +22.0  +555.0 +24.2  all 4,085  0
-   xmul-feed      35,225   39,815   0      5,650    +263.8 +42.8  +469.9 +14.0  all 43,685 0
-   xmul-spectrum  11,588   21,290   80     31,266   +48.7  +34.4  +656.6 +15.8  all 24,033 0
-   xmul-code      11,195   16,039   20     9,186    +527.7 +56.6  +580.5 +31.3  all 16,767 0
-   xmul-sequencer 5,078    7,052    0      871      +266.5 +23.8  +460.6 +24.1  all 7,646  0
-   xmul-queue     2,022    2,220    0      309      +611.5 +40.1  +872.9 +32.1  all 2,314  0
-   xmul-window    1,606    2,068    0      248      +211.5 +30.4  +425.1 +30.7  all 2,403  0
-   xmul-interlock 1,606    1,832    0      231      +262.0 +31.4  +452.4 +26.5  all 1,999  0
-   comb-control   26,735   34,436   0      4,380    +224.3 +40.6  +430.6 +23.9  all 35,188 0
-   comb-full      23,450   27,041   0      3,818    +325.1 +41.6  +480.8 +14.1  all 29,930 0
-   comb-operands  12,976   15,627   0      1,889    +217.7 +48.7  +700.9 +16.7  all 20,247 0
-   comb-order     11,554   11,962   0      1,700    +625.1 +50.7  +880.1 +16.8  all 11,990 0
-   comb-noise     4,436    4,760    0      687      +231.8 +38.6  +857.4 +15.7  all 5,409  0
-   comb-planes    3,908    14,172   40     16,042   +470.8 +61.6  +807.8 +26.7  all 17,790 0
-   comb-square    2,574    2,792    0      427      +252.4 +37.3  +708.7 +15.6  all 3,394  0
-   comb-float     464      570      0      75       +321.7 +38.8  +743.2 +13.2  all 632    0
-   ============== ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
+   ================ ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
+   Layout           Synth.   Routed   Macros Area um2 WC     WC     BC     BC     Nets       DRC
+                    cells    cells                    setup  hold   setup  hold   routed
+   ================ ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
+   ax-ingest        5,099    6,771    4      1,996    +326.7 +43.7  +566.2 +17.1  all 7,314  0
+   wipe             34,052   37,399   0      5,641    +154.9 +41.5  +556.3 +13.4  all 40,868 0
+   peak             37,095   41,169   0      5,746    +232.9 +43.3  +728.1 +14.2  all 42,011 0
+   ax-sched         20,854   25,805   6      4,059    +210.9 +46.3  +483.3 +14.3  all 27,910 0
+   rx-sched         20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all 25,607 0
+   rx-ingest        7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all 14,520 0
+   rx-regs          32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all 41,727 0
+   ax-regs          32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all 43,078 0
+   fft              24,249   26,003   0      3,484    +278.0 +44.1  +501.8 +17.7  all 28,211 0
+   fft-stage0       6,239    7,239    9      4,157    +341.8 +45.0  +761.7 +14.5  all 7,816  0
+   fft-stage1       6,180    6,983    5      2,724    +321.2 +33.8  +750.5 +24.6  all 7,595  0
+   fft-stage2       6,182    7,074    5      2,741    +339.8 +39.4  +755.9 +16.1  all 7,674  0
+   fft-stage3       6,247    7,166    5      2,736    +342.9 +40.9  +759.8 +16.0  all 7,772  0
+   fft-stage4       6,164    6,951    5      2,715    +330.6 +50.2  +747.8 +17.9  all 7,554  0
+   fft-stage5       10,120   10,956   0      1,471    +207.2 +48.9  +694.5 +22.5  all 11,223 0
+   fft-stage6       6,520    7,014    0      910      +242.9 +48.6  +709.6 +21.9  all 7,272  0
+   fft-stage7       4,604    4,996    0      629      +240.8 +44.6  +703.1 +24.0  all 5,287  0
+   fft-stage8       3,714    4,082    0      496      +273.1 +48.0  +715.1 +24.9  all 4,392  0
+   fft-stage9       3,205    3,549    0      420      +240.1 +42.0  +708.8 +32.9  all 3,846  0
+   fft-stage10      1,578    1,899    0      211      +262.0 +46.4  +713.7 +26.7  all 2,118  0
+   fft-stage11      1,576    1,900    0      210      +253.3 +46.9  +703.4 +33.3  all 2,113  0
+   fft-rotate0      1,152    1,487    0      166      +335.7 +30.4  +753.0 +31.8  all 1,646  0
+   fft-rotate2      1,122    1,459    0      165      +369.4 +31.2  +770.1 +31.4  all 1,618  0
+   fft-rotate4      1,119    1,461    0      164      +375.6 +35.2  +771.6 +31.5  all 1,620  0
+   fft-rotate6      1,098    1,442    0      162      +357.3 +30.9  +763.7 +31.1  all 1,601  0
+   fft-rotate8      1,101    1,440    0      160      +372.0 +33.5  +771.7 +31.3  all 1,599  0
+   fft-rotate10     582      908      0      108      +362.7 +27.9  +763.3 +31.2  all 1,067  0
+   fft-twiddle1     23,208   24,901   0      3,228    +305.1 +49.0  +785.9 +26.0  all 27,740 0
+   fft-twiddle3     20,622   22,156   0      2,956    +283.5 +34.2  +835.1 +25.9  all 25,139 0
+   fft-twiddle5     19,722   21,141   0      2,860    +281.4 +39.7  +841.3 +24.5  all 24,024 0
+   fft-twiddle7     18,928   20,427   0      2,753    +286.4 +39.8  +872.4 +26.9  all 23,210 0
+   fft-twiddle9     11,861   12,929   0      1,720    +296.0 +43.9  +895.8 +26.0  all 14,593 0
+   fft-frames       2,810    3,718    0      489      +479.3 +22.0  +555.0 +24.2  all 4,085  0
+   xmul-feed        35,225   39,815   0      5,650    +263.8 +42.8  +469.9 +14.0  all 43,685 0
+   xmul-spectrum    11,588   21,290   80     31,266   +48.7  +34.4  +656.6 +15.8  all 24,033 0
+   xmul-code        11,195   16,039   20     9,186    +527.7 +56.6  +580.5 +31.3  all 16,767 0
+   xmul-sequencer   5,078    7,052    0      871      +266.5 +23.8  +460.6 +24.1  all 7,646  0
+   xmul-queue       2,022    2,220    0      309      +611.5 +40.1  +872.9 +32.1  all 2,314  0
+   xmul-window      1,606    2,068    0      248      +211.5 +30.4  +425.1 +30.7  all 2,403  0
+   xmul-interlock   1,606    1,832    0      231      +262.0 +31.4  +452.4 +26.5  all 1,999  0
+   comb-control     26,735   34,436   0      4,380    +224.3 +40.6  +430.6 +23.9  all 35,188 0
+   comb-full        23,450   27,041   0      3,818    +325.1 +41.6  +480.8 +14.1  all 29,930 0
+   comb-operands    12,976   15,627   0      1,889    +217.7 +48.7  +700.9 +16.7  all 20,247 0
+   comb-order       11,554   11,962   0      1,700    +625.1 +50.7  +880.1 +16.8  all 11,990 0
+   comb-noise       4,436    4,760    0      687      +231.8 +38.6  +857.4 +15.7  all 5,409  0
+   comb-planes      3,908    14,172   40     16,042   +470.8 +61.6  +807.8 +26.7  all 17,790 0
+   comb-square      2,574    2,792    0      427      +252.4 +37.3  +708.7 +15.6  all 3,394  0
+   comb-float       464      570      0      75       +321.7 +38.8  +743.2 +13.2  all 632    0
+   comb-acc-lane    1,475    1,749    0      229      +299.8 +66.3  +721.1 +25.5  all 1,917  0
+   comb-slot        1,494    2,020    0      250      +308.4 +46.6  +729.0 +16.0  all 2,570  0
+   comb-trial-lane  4,139    4,944    0      697      +282.0 +33.6  +722.9 +15.6  all 6,221  0
+   comb-stage1-rest 8,110    44,055   64     43,256   -55.1  +47.4  +353.7 +22.3  all 57,614 0
+   ================ ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
 
 Slacks are in picoseconds. No layout has an antenna fault. The hold slack
-at the fast corner (BC) is the smallest figure of every unit, at 12 to 24
-ps beyond the 10 ps hold uncertainty of the clock. The slacks of
+at the fast corner (BC) is the smallest figure of every unit but
+``comb-stage1-rest``, at 12 to 26 ps beyond the 10 ps hold uncertainty
+of the clock. The slacks of
 ``rx-ingest`` are the worst over its three path groups (``core_clk``,
 ``fe_clk`` and the maximum delay between the clocks, which has 1,361 ps
-to spare at WC). Three units grow past 40,000 cells in layout (``peak``,
-``rx-regs`` and ``ax-regs``) through buffers and repair, from fewer than
-40,000 in synthesis. The smallest setup slack is that of
-``xmul-spectrum`` at WC, +48.7 ps, on a path from the input ``wr_data``
-to a register of the magnitude pipeline. Of the FFT layouts at N =
-4,096, the smallest setup slack is +207.2 ps (``fft-stage5`` at WC) and
-the smallest hold slack +14.5 ps (``fft-stage0`` at BC).
+to spare at WC). Four layouts grow past 40,000 cells in layout
+(``peak``, ``rx-regs``, ``ax-regs`` and ``comb-stage1-rest``) through
+buffers and repair, from fewer than 40,000 in synthesis. Apart from the
+combiner stages, the smallest setup slack is that of ``xmul-spectrum`` at
+WC, +48.7 ps, on a path from the input ``wr_data`` to a register of the
+magnitude pipeline. Of the FFT layouts at N = 4,096, the smallest setup
+slack is +207.2 ps (``fft-stage5`` at WC) and the smallest hold slack
++14.5 ps (``fft-stage0`` at BC).
+
+``comb-stage1-rest`` misses the clock at WC by 55.1 ps, on a path from
+the input ``op_token`` through the plane selection to the operand
+register ``pilot_op``, which carries 14 delay cells of hold repair.
+The stage places its 64 lane blocks on a die of 452 um, and its clock
+tree reaches the registers after 414 to 515 ps. Its inputs, timed against
+the ideal clock like those of every layout, therefore missed hold at BC
+by up to 384 ps before repair, and the 15,310 delay cells that mended
+hold cost setup at WC. These cells take the routed stage to 44,055 cells
+from 8,110 in synthesis. A second attempt timed the ports against a
+virtual clock that followed the tree, at 30 % utilization. It did not
+route: repair after global routing added 139,000 buffers, and global
+routing was left with an overflow. The miss is listed among the known
+issues of the README.
+
+``comb-stage2-rest`` has not been routed. It places 64 trial-lane and 16
+slot blocks, and its clock tree reached the registers after 419 to 731
+ps, with 313 ps of skew. In the attempt that timed its ports against a
+virtual clock following the tree, at 40 % utilization on a die of 560
+um, repair after the clock tree left setup 378 ps short (from the input
+``bank_token`` to the ``split`` pin of a slot block) and hold 642 ps
+short, when hold repair stopped at its limit of 39,268 delay cells. Global
+routing then had an overflow on 7,183 gcell edges, and the run was
+stopped during the repair that follows it. The setting that the Makefile
+holds, ports against ``core_clk`` at 30 % on a die of 645 um, was run
+once more (a first run of it had been stopped at macro placement). After
+the clock tree (531 to 833 ps, 303 ps of skew) and its repair, setup was
+1,159 ps short on a path from a slot block to the ``slot_differ`` pin of
+a trial-lane block across the die, and hold 728 ps short after 61,433
+delay cells, and the run was stopped during global routing. A trial lane
+adds the sums of slot i / 4 in its first stage, so each slot and its four
+trial lanes would have to be placed together. The miss is listed among
+the known issues of the README.
 
 5.4 Equivalence
 ---------------
@@ -799,58 +893,62 @@ within its budget of 3,000 s fails. The results are listed below.
 
 .. table:: Equivalence of the routed netlists (``make pnr-eq``)
 
-   ============== ============ ============ =====================================
-   Layout         Result       Proof time   An x of the RTL
-   ============== ============ ============ =====================================
-   ax-ingest      Equivalent   27 s         Any value (constant x in the RTL)
-   wipe           Equivalent   222 s        Any value (constant x in the RTL)
-   peak           Equivalent   308 s        Must agree (none found)
-   ax-sched       Equivalent   166 s        Any value (constant x in the RTL)
-   rx-sched       Equivalent   195 s        Any value (constant x in the RTL)
-   rx-ingest      Equivalent   28 s         Any value (constant x in the RTL)
-   rx-regs        Equivalent   195 s        Any value (constant x in the RTL)
-   ax-regs        Equivalent   140 s        Any value (constant x in the RTL)
-   fft            Equivalent   38 s         Any value (constant x in the RTL)
-   fft-stage0     Equivalent   7 s          Any value (constant x in the RTL)
-   fft-stage1     Equivalent   11 s         Any value (constant x in the RTL)
-   fft-stage2     Equivalent   8 s          Any value (constant x in the RTL)
-   fft-stage3     Equivalent   7 s          Any value (constant x in the RTL)
-   fft-stage4     Equivalent   8 s          Any value (constant x in the RTL)
-   fft-stage5     Equivalent   7 s          Any value (constant x in the RTL)
-   fft-stage6     Equivalent   7 s          Any value (constant x in the RTL)
-   fft-stage7     Equivalent   6 s          Any value (constant x in the RTL)
-   fft-stage8     Equivalent   6 s          Any value (constant x in the RTL)
-   fft-stage9     Equivalent   5 s          Any value (constant x in the RTL)
-   fft-stage10    Equivalent   6 s          Must agree (none found)
-   fft-stage11    Equivalent   4 s          Must agree (none found)
-   fft-rotate0    Equivalent   4 s          Must agree (none found)
-   fft-rotate2    Equivalent   4 s          Must agree (none found)
-   fft-rotate4    Equivalent   4 s          Must agree (none found)
-   fft-rotate6    Equivalent   4 s          Must agree (none found)
-   fft-rotate8    Equivalent   4 s          Must agree (none found)
-   fft-rotate10   Equivalent   3 s          Must agree (none found)
-   fft-twiddle1   Equivalent   50 s         Any value (constant x in the RTL)
-   fft-twiddle3   Equivalent   51 s         Any value (constant x in the RTL)
-   fft-twiddle5   Equivalent   53 s         Any value (constant x in the RTL)
-   fft-twiddle7   Equivalent   47 s         Any value (constant x in the RTL)
-   fft-twiddle9   Equivalent   33 s         Any value (constant x in the RTL)
-   fft-frames     Equivalent   6 s          Any value (constant x in the RTL)
-   xmul-feed      Equivalent   60 s         Any value (constant x in the RTL)
-   xmul-spectrum  Equivalent   107 s        Must agree (none found)
-   xmul-code      Equivalent   258 s        Any value (constant x in the RTL)
-   xmul-sequencer Equivalent   47 s         Any value (constant x in the RTL)
-   xmul-queue     Equivalent   14 s         Any value (constant x in the RTL)
-   xmul-window    Equivalent   11 s         Must agree (none found)
-   xmul-interlock Equivalent   10 s         Any value (constant x in the RTL)
-   comb-control   Equivalent   69 s         Any value (constant x in the RTL)
-   comb-full      Equivalent   21 s         Must agree (none found)
-   comb-operands  Equivalent   24 s         Must agree (none found)
-   comb-order     Equivalent   50 s         Must agree (none found)
-   comb-noise     Equivalent   17 s         Must agree (none found)
-   comb-planes    Equivalent   9 s          Must agree (none found)
-   comb-square    Equivalent   4 s          Must agree (none found)
-   comb-float     Equivalent   6 s          Must agree (none found)
-   ============== ============ ============ =====================================
+   ================ ============ ============ =====================================
+   Layout           Result       Proof time   An x of the RTL
+   ================ ============ ============ =====================================
+   ax-ingest        Equivalent   27 s         Any value (constant x in the RTL)
+   wipe             Equivalent   222 s        Any value (constant x in the RTL)
+   peak             Equivalent   308 s        Must agree (none found)
+   ax-sched         Equivalent   166 s        Any value (constant x in the RTL)
+   rx-sched         Equivalent   195 s        Any value (constant x in the RTL)
+   rx-ingest        Equivalent   28 s         Any value (constant x in the RTL)
+   rx-regs          Equivalent   195 s        Any value (constant x in the RTL)
+   ax-regs          Equivalent   140 s        Any value (constant x in the RTL)
+   fft              Equivalent   38 s         Any value (constant x in the RTL)
+   fft-stage0       Equivalent   7 s          Any value (constant x in the RTL)
+   fft-stage1       Equivalent   11 s         Any value (constant x in the RTL)
+   fft-stage2       Equivalent   8 s          Any value (constant x in the RTL)
+   fft-stage3       Equivalent   7 s          Any value (constant x in the RTL)
+   fft-stage4       Equivalent   8 s          Any value (constant x in the RTL)
+   fft-stage5       Equivalent   7 s          Any value (constant x in the RTL)
+   fft-stage6       Equivalent   7 s          Any value (constant x in the RTL)
+   fft-stage7       Equivalent   6 s          Any value (constant x in the RTL)
+   fft-stage8       Equivalent   6 s          Any value (constant x in the RTL)
+   fft-stage9       Equivalent   5 s          Any value (constant x in the RTL)
+   fft-stage10      Equivalent   6 s          Must agree (none found)
+   fft-stage11      Equivalent   4 s          Must agree (none found)
+   fft-rotate0      Equivalent   4 s          Must agree (none found)
+   fft-rotate2      Equivalent   4 s          Must agree (none found)
+   fft-rotate4      Equivalent   4 s          Must agree (none found)
+   fft-rotate6      Equivalent   4 s          Must agree (none found)
+   fft-rotate8      Equivalent   4 s          Must agree (none found)
+   fft-rotate10     Equivalent   3 s          Must agree (none found)
+   fft-twiddle1     Equivalent   50 s         Any value (constant x in the RTL)
+   fft-twiddle3     Equivalent   51 s         Any value (constant x in the RTL)
+   fft-twiddle5     Equivalent   53 s         Any value (constant x in the RTL)
+   fft-twiddle7     Equivalent   47 s         Any value (constant x in the RTL)
+   fft-twiddle9     Equivalent   33 s         Any value (constant x in the RTL)
+   fft-frames       Equivalent   6 s          Any value (constant x in the RTL)
+   xmul-feed        Equivalent   60 s         Any value (constant x in the RTL)
+   xmul-spectrum    Equivalent   107 s        Must agree (none found)
+   xmul-code        Equivalent   258 s        Any value (constant x in the RTL)
+   xmul-sequencer   Equivalent   47 s         Any value (constant x in the RTL)
+   xmul-queue       Equivalent   14 s         Any value (constant x in the RTL)
+   xmul-window      Equivalent   11 s         Must agree (none found)
+   xmul-interlock   Equivalent   10 s         Any value (constant x in the RTL)
+   comb-control     Equivalent   69 s         Any value (constant x in the RTL)
+   comb-full        Equivalent   21 s         Must agree (none found)
+   comb-operands    Equivalent   24 s         Must agree (none found)
+   comb-order       Equivalent   50 s         Must agree (none found)
+   comb-noise       Equivalent   17 s         Must agree (none found)
+   comb-planes      Equivalent   9 s          Must agree (none found)
+   comb-square      Equivalent   4 s          Must agree (none found)
+   comb-float       Equivalent   6 s          Must agree (none found)
+   comb-acc-lane    Equivalent   14 s         Must agree (none found)
+   comb-slot        Equivalent   13 s         Must agree (none found)
+   comb-trial-lane  Equivalent   24 s         Must agree (none found)
+   comb-stage1-rest Equivalent   9 s          Must agree (none found)
+   ================ ============ ============ =====================================
 
 Where the reference holds an x, the check lets the netlist take any value
 there, because the RTL gives none. ``rx-ingest`` has two clocks, so its
@@ -871,38 +969,18 @@ are wall times under that load.
 5.5 Parts Not Laid Out
 ----------------------
 
-Stage 1 of the combiner and the rest of stage 2 are above 40,000 cells
-even alone, so they have not been laid out. Stage 1 instantiates no
-module. Its 64 accumulation lanes are written in a generate loop of the
-stage module, so it cannot be split along a module boundary without a
-change to the RTL. In stage 2 the squaring and float lanes are modules
-and are laid out (section 5.1), but the selection of the lanes of stage 1
-for the trials, the 64 trial adders and the tree that picks the largest
-statistic are written in the stage module itself. With the two lane
-modules kept as black boxes, that rest is still above 40,000 cells. The
-cells synthesized at the layout size are given below.
-
-.. table:: Combiner parts above 40,000 cells at the layout size
-
-   ================ ======== ===============================================
-   Part             Cells    Contents
-   ================ ======== ===============================================
-   comb-stage1      99,817   64 accumulation lanes
-   comb-stage2-rest 100,576  Selection of 64 of the lanes of stage 1 each
-                             cycle, 64 trial adders and the tree of the
-                             largest statistic
-   comb-stage2      281,909  The rest of stage 2 and 64 instances of each
-                             lane module
-   ================ ======== ===============================================
-
-The cells were counted by ``make pnr-synth-comb-stage1``, ``make
-pnr-synth-comb-stage2-rest`` and ``make pnr-synth-comb-stage2``. The count
-of the rest leaves out its 128 black boxes. The units have not been
+Every part of the combiner is below 40,000 cells at the layout size. All
+are laid out but stage 2 around its blocks (``comb-stage2-rest``, 15,426
+cells in synthesis), which has not been routed (section 5.3). The stages
+are laid out around their blocks and not in one piece. Stage 1 synthesized
+whole at the layout size has
+102,524 cells (``make pnr-synth-comb-stage1``). The units have not been
 assembled into a layout of a whole build, so the wires between units, and
-between the parts of ``u_xmul`` and ``u_comb``, are not timed. Each end of
-such a wire is timed against the port delays of section 2.1 alone. The
-same holds for the wires between the FFT modules at N = 4,096, which are
-timed together only in the 16-point layout.
+between the parts of ``u_xmul`` and ``u_comb`` other than a stage and its
+blocks, are not timed. Each end of such a wire is timed against the port
+delays of section 2.1 alone. The same holds for the wires between the FFT
+modules at N = 4,096, which are timed together only in the 16-point
+layout.
 
 5.6 Netlist Simulation
 ----------------------
