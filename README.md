@@ -199,7 +199,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Hold before layout | On the full-size netlists with ideal clocks, 1,903 (receiver) and 2,155 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
 | Combiner stages not laid out | Stage 2 of the combiner around its 80 blocks (15,426 cells) is not routed. After its clock tree, setup was 1,159 ps and hold 728 ps short on block-to-block paths across a 645 um die, because a trial lane adds the sums of slot i / 4 in its first stage and the blocks are not placed by that pairing. A run with the ports on a virtual clock that follows the tree also fell short and did not route. Stage 1 around its 64 blocks is routed and meets hold, but misses WC setup by 55.1 ps on an input path that carries hold delay cells, because its 452 um die has a clock tree of about 450 ps against ideal-clock port delays (`doc/implementation.rst` section 5.3). Both stages are pin-bound (about 13,000 pins each) |
 | Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between stage 1 of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or slot module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
-| Equivalence settings | Fourteen of the 24 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
+| Equivalence settings | Thirty of the 52 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
 | Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 51 minutes of processor time, and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
 | CI time | `make ci` runs the six CI targets as one parallel graph and took 50.5 minutes in a clean clone on the 8-core machine, against the half hour it aims at. Its jobs add up to about 27,000 core seconds on a loaded machine, mostly the coverage runs and the tests, so a better order alone does not reach the half hour (`doc/verification.rst` section 1.1) |
 | Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job, the receiver rewrite jobs and the jobs of `top_rx_regs_rings` the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
