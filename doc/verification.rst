@@ -113,6 +113,16 @@ were tried or examined.
                                the end of each target.
    Model compile under make's  Adopted. A model no longer holds a fixed
    job slots                   share of the cores.
+   One simulator thread per    Adopted. Side by side on an idle machine,
+   test                        ``top_ax_share`` took 76 s of processor
+                               time and 51 s of wall time on one thread
+                               against 95 s and 57 s with the simulator's
+                               default threads, and ``top_ax_dual_short``
+                               18 s against 36 s in the same wall time.
+   Job times                   Adopted. Every test, proof, coverage model
+                               and run and mutant row writes its wall, user
+                               and system seconds, and ``make ci-profile``
+                               lists the longest of each kind.
    ``OPT_FAST=-O2`` instead of Not adopted. Run side by side,
    -O1                         ``top_rx_dual_short`` took 150 s of user
                                time against 137 s at -O1, and the receiver
