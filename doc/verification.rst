@@ -71,11 +71,40 @@ top-level models. Without that wait, a run of ``make ci`` started its
 top-level coverage runs only after every test, proof and mutant row had
 ended, so the longest jobs came last.
 
-In a clean clone of this revision on the 8-core machine, with little other
-work, ``make ci`` took 50.5 minutes (3,029 s). The two top-level coverage
-models were built in 250 s and 258 s, the mutant rows ended within about 35
-minutes, and the top-level coverage runs started only once the tests had
-ended, so the wait described above does not yet put them first.
+``.ci/run`` was run in a clean clone limited to two cores (``taskset -c
+0,1``, so that ``nproc`` gives 2), on the revision before the priority
+tests of section 5.5, the combiner split and the small-machine set of
+unit models of section 8.1. It passed in 6,111 s (101.9 minutes) with
+every unit coverage run and the 28 top-level runs of ``COV_CI_TOP_RUNS``,
+against the 100 minutes it aims at. Its jobs took 11,916 s of processor
+time, so the two cores were busy 97 % of the run. The jobs by kind and
+the longest of each, as ``make ci-profile`` lists them from that run, are
+given below.
+
+.. table:: Processor time of the two-core run by kind of job
+
+   ================== ===== ============ ==================================
+   Kind               Jobs  Processor s  Longest (processor s)
+   ================== ===== ============ ==================================
+   Tests and proofs   196   5,709        ``top_ax_retry_tag_reuse`` 163,
+                                         ``top_ax_share_hold`` 147,
+                                         ``formal_regs_ring_rx_reach`` 143
+   Mutant rows        38    3,041        C22 (equivalence) 1,005, O04
+                                         (equivalence) 459, C21 347
+   Coverage models    12    1,595        ``tb_rx-layout`` 307,
+                                         ``tb_ax-layout`` 299
+   Coverage runs      66    1,571        ``top_rx_capture_overlap`` 219,
+                                         ``top_rx_reset_capture`` 204
+   ================== ===== ============ ==================================
+
+The receiver's coverage runs spend most of their time capturing a slot at
+20.46 MHz, the longest offload tests sweep kill offsets or run the
+64-slot windows of the share tests, and the two longest mutant rows are
+equivalence proofs. The small-machine set of section 8.1 then left out
+the unit models that hit no cover point, which took 862 s to compile and
+about 270 s to run in that run. Taken from the measured job times, that
+brings the two-core run to about 93 minutes with the tests added since,
+but the two-core run has not been repeated with it.
 
 The times of the targets run one after the other, as CI ran them before,
 are listed below. They were taken from the files of a clean clone of the
@@ -190,25 +219,11 @@ about 500 s of the 12,600 s of coverage runs and cost about 330 s more to
 compile the 11 models. That net gain is within the scatter of runs on a
 loaded machine, so -O1 is kept.
 
-On two cores, with the measured 27,000 processor seconds, ``make ci``
-would take at least 225 minutes. The full set of coverage runs therefore
-needs at least six cores to end within the 100 minutes of a landing
-(27,000 s over six cores is 75 minutes, plus the longest chain of a
-top-level model and its longest run), and a smaller machine runs the part
-of the coverage runs described in section 8.1. The per-landing lint,
+The full set of coverage runs adds about 10,000 s of processor time to
+the two-core run above, so it needs at least six cores to end within the
+100 minutes of a landing, and a smaller machine runs the part of the
+coverage runs described in section 8.1. The per-landing lint,
 elaboration, tests, proofs and mutant rows always run in full.
-
-``make ci`` has not yet been timed on an idle machine. One run of
-``.ci/run`` in a clean clone, made before the wait for the top-level
-models, had the machine loaded by other work to a one-minute load average
-of 10 to 104. It was stopped after 98 minutes. By then it had built the 11
-models (in 53 minutes) and run all 38 mutant rows, the 148 simulation
-tests, the 20 proofs, lint and elaboration, and 60 of the 148 coverage
-runs. The 7 script tests had not started. Every test and proof passed, and
-the two coverage runs that failed are listed as failing. Mutant rows C16
-and C21 reached the 600 s wall-clock limit of their tests under that load,
-and a time-out fails the run. At light load the same rows took 544 s and
-448 s.
 
 A profile of a receiver coverage run puts 82 % of its time in the
 sequential logic of the design, spread so that no function takes more
