@@ -671,7 +671,11 @@ was fixed as proposed. The other fixes are proposals.
        unserved_older[d][c]``. ``job_more`` falls at an abort. A checker
        assertion that a load made while a begun, unserved priority job is
        eligible serves such a job is not written yet.
-     - ``top_ax_priority_blocked_oldest``, which failed before the fix
+     - ``top_ax_priority_blocked_oldest``, which failed before the fix.
+       Under the coverage simulator's random stream it still fails in
+       one round (context 1's job starts 4,154 cycles after submission,
+       one bin of another priority context kept), so the fix does not
+       cover every case. That round is not analysed yet.
    * - R8-2
      - ``assert_priority_running`` clears a context's bins left when the
        sequencer takes its last bin. A priority context's last bin can
