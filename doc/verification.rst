@@ -1010,6 +1010,14 @@ and system seconds of the whole row, copy and compile included).
          with five jobs outstanding     at 2 million cycles
    ===== ============================== ============================== =====================
 
+O13 reads one bit past the float unit's input (``i <= WIDTH``). After
+the combiner stages were split into lane modules, ``comb_all_layout_s5``
+no longer caught it, and ``comb_layout_s1`` and ``comb_mode_rate_s23``
+do, each run against the row with ``scripts/run_mutants.sh --row O13``.
+Its check is now ``comb_layout_s1``. Whether the read past the end is
+caught depends on how the simulator resolves that bit, so an equivalence
+proof would decide it better, and none was run.
+
 The former time of C16 is the wall time of the row at light load (section
 1.1), because the profiled run had not reached it. The other candidates
 that were run are listed below. A test that survived a row is not its
