@@ -219,8 +219,15 @@ about 500 s of the 12,600 s of coverage runs and cost about 330 s more to
 compile the 11 models. That net gain is within the scatter of runs on a
 loaded machine, so -O1 is kept.
 
-The full set of coverage runs adds about 10,000 s of processor time to
-the two-core run above, so it needs at least six cores to end within the
+On the final revision, in a clean clone with six of the eight cores
+(``nproc`` 6, while the two-core run held the other two), ``.ci/run`` ran
+every coverage run in 3,933 s (65.6 minutes), against the half hour it
+aims at. Its jobs took 21,814 s of processor time, of which the 169
+coverage runs took 10,967 s. That run failed on two points that were
+mended after it, each checked alone: the coverage report lacked the
+failing entry of ``top_ax_priority_blocked_oldest`` (section 8.2), and
+mutant O13 needed a new check (section 6.5). The full set of coverage
+runs adds about 9,400 s of processor time to the two-core run above, so it needs at least six cores to end within the
 100 minutes of a landing, and a smaller machine runs the part of the
 coverage runs described in section 8.1. The per-landing lint,
 elaboration, tests, proofs and mutant rows always run in full.
