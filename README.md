@@ -114,11 +114,14 @@ Each figure names the make target that measured it. `make acceptance`
 figures were measured by the named test alone
 (`make SBK_ACCEPTANCE=1 test-NAME`). The `make acceptance` figures were
 measured on earlier revisions, before the slot numbers and the early turn.
-The `make synth` figures and the layouts of the spectrum feed, the
-full-code-space sums and the squaring lane were measured on this revision
-before its last scheduler and receiver-capture changes, the other layouts
-on earlier revisions whose RTL of those units is the same, and the other
-figures on this revision.
+The `make synth` figures were measured on an earlier revision, before
+the priority changes of the scheduler, the FFT frame module and the split
+of the combiner stages. The FFT and combiner-stage layouts were measured
+on the RTL of this revision, the scheduler layouts before its priority
+changes, and the other layouts on earlier revisions whose RTL of those
+units is the same. The two-core CI run was measured on an earlier
+revision as its row says, the netlist tests on earlier revisions, and the
+other figures on this revision.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
