@@ -175,12 +175,19 @@ The global registers sit at the bottom of the map.
 ID, VERSION and BUILD identify the block and its build. Writing 1 to
 bit ``c`` of CONTROL clears the counters of context ``c`` (RECORD_COUNT,
 SLOT_COUNT, BIN_COUNT, HYPOTHESES and ACCESSES), and an event counted in
-the same cycle counts after the clear. A record is counted in the cycle
-in which its ring write ends, and a CONTROL write whose setup phase is no
-later than that cycle comes first. A clear written while the record's
-write is in flight (in the offload build, until its write response)
-therefore leaves RECORD_COUNT at 1 and the other counters at the record's
-own fields. Bit 8 of CONTROL gates every interrupt output at once.
+the same cycle counts after the clear. Bit 8 of CONTROL gates every
+interrupt output at once.
+
+A ring write ends in the cycle in which the write response is taken
+(BVALID and BREADY high) in the offload build, and in the cycle in which
+the last record word is written into the ring RAM in the receiver build.
+RING_HEAD, RING_ERROR and IRQ_STATUS take the record from the second cycle
+after that end, and the record counters (RECORD_COUNT, BIN_COUNT,
+HYPOTHESES and ACCESSES) from the fourth. A CONTROL clear whose setup phase
+is no later than the cycle after the end comes first, so it leaves
+RECORD_COUNT at 1 and the other record counters at the record's own
+fields. A clear whose setup phase is later comes second and leaves the
+record counters at 0.
 
 A code set is written as 325 words. Words 0 to 319 hold primary chips
 ``32w`` to ``32w + 31`` in bits 0 to 31, words 320 to 323 hold secondary
@@ -334,9 +341,8 @@ Records are written one at a time, in the order in which the datapath ends
 the jobs except for a parked record (below), so every context's records
 reach its ring in queue order. The queue entry of a job is freed when its
 ring write ends, or when its record is parked. RING_HEAD advances
-when the entry is completely written (in the offload build, at its write
-response), so an entry read after RING_HEAD has moved past it holds the
-new record. The context's interrupt status bit is set at the same time. A context whose ring is full keeps its next record
+once the entry is completely written, at the time given in section 2.2, so
+an entry read after RING_HEAD has moved past it holds the new record. The context's interrupt status bit is set at the same time. A context whose ring is full keeps its next record
 and gets no slot until software advances RING_TAIL, and the other contexts
 go on. The scheduler ends a job only when the context's ring has an entry
 for its record, counting a record being written as holding an entry.
@@ -684,9 +690,8 @@ order can occur and software must accept both.
    RING_ERROR clear and a       The new failure is latched as the first, with
    failed write                 its job number
    CONTROL clear and a count    The counter holds the new event alone. A
-                                record's event is the last cycle of its ring
-                                write, so a clear whose setup phase is no
-                                later leaves the record's fields alone
+                                record's order against a clear follows from
+                                the end of its ring write (section 2.2)
    SUBMIT and a full queue      QUEUE_FULL with PSLVERR, nothing is queued, and
                                 the queue is unchanged
    SUBMIT after ABORT           The submission waits until the scheduler has

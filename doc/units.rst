@@ -566,10 +566,16 @@ cycle, during which the staged word waits. The writer of the offload build
 computes the entry address, then drives the address and the first data
 beat together and advances each channel on its own handshake, and waits
 for the write response. It issues no write for 4,096 cycles after reset
-and drops any response meanwhile. The counters add a record's 32-bit sums
-over two cycles while its ring write is in flight, low halves first. The
-four record counters commit a record two cycles after its write ends,
-which is the delay of a CONTROL write's clear, and a clear in any cycle up
-to the commit leaves the record's fields alone. The next ring write starts no
-earlier than the cycle after that end, so its sums start from the
-committed counters.
+and drops any response meanwhile.
+
+Either writer raises ``ring_done`` in the cycle after the ring write ends,
+as section 2.2 of the interface specification defines the end, and
+RING_HEAD, RING_ERROR and the interrupt status bit change at the end of
+that cycle. The counters add a record's 32-bit sums over two cycles while
+its ring write is in flight, low halves first, and the four record
+counters commit the record two cycles after ``ring_done``. A CONTROL clear
+takes effect two cycles after the setup phase of its write, so a clear set
+up no later than the cycle after the end takes effect no later than the
+commit and leaves the record's fields alone. The next ring write starts no
+earlier than the commit cycle, so its sums are taken from the committed
+counters.
