@@ -25,8 +25,11 @@ the work it belongs to.
 
 RAMs are instances of ``sbk_ram_sp`` (single port) or ``sbk_ram_tp`` (one
 read and one write port). Both return read data two cycles after the read
-is issued, and their contents are undefined after reset. Clock gates are
-instances of ``sbk_clock_gate`` and synchronizers of ``sbk_sync``.
+is issued, and their contents are undefined after reset. Synchronizers
+are instances of ``sbk_sync``, and a clock gate must be an instance of
+``sbk_clock_gate``. The gate latches ``en`` OR ``test_en`` while ``clk`` is
+low and drives ``gclk`` as ``clk`` AND the latched value. This release
+instantiates none.
 
 2. Slots and Frames
 ===================
