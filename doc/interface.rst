@@ -110,7 +110,8 @@ first.
 
 Registers are 32 bits wide at word-aligned byte addresses. Every access
 completes with PREADY, and an access that the engine must refuse completes
-with PSLVERR and changes nothing. Reads of unmapped addresses return 0
+with PSLVERR and changes nothing, except that a refused submission sets
+SUBMIT_STATUS (section 2.6). Reads of unmapped addresses return 0
 without error, and writes to them and to read-only registers are ignored.
 PSTRB and PPROT are ignored, and address bits 1:0 are taken as 0.
 
@@ -122,11 +123,12 @@ returns the register's value in the cycle before PREADY.
    ================================================= =========================
    Access                                            Wait states
    ================================================= =========================
-   Write to a global register                        1
-   Read of a register, write to a context register   2
+   Write outside the context blocks                  1
+   Write to a context block                          2
+   Read of a register or of an unmapped address      2
    Read of the ring window (receiver build)          4
-   CODE_DATA write                                   2 or more, until the code
-                                                     store takes the word
+   CODE_DATA write                                   2, or more while a frame
+                                                     reads the code store
    CAPTURE write                                     2 or more, until the
                                                      ingest answers
    SUBMIT write                                      2 or more, until the
@@ -136,9 +138,15 @@ returns the register's value in the cycle before PREADY.
 A CODE_DATA or CAPTURE write that is refused without asking the unit
 behind it (a code set named by a queued job, a release of a slot named by
 a queued job, a capture into a slot outside the context's partition, any
-capture in the offload build) completes after 1 wait state with PSLVERR,
-and a CODE_DATA write past word 324 completes after 1 wait state and is
-ignored.
+capture in the offload build) completes after 1 wait state with PSLVERR.
+A CODE_DATA write past word 324 completes after 1 wait state and writes
+nothing, and the word address still advances, wrapping from 511 to 0.
+
+The code store is single-port, so a CODE_DATA write waits while a replica
+or noise-code frame reads it. Such a frame is fed to the FFT in one frame
+time (``N/4`` cycles, 8,192 at full size) unless the FFT is held meanwhile
+through the interlock of the unit specification (section 5.2), which
+lengthens the wait by the hold. The whole APB waits with the write.
 
 A SUBMIT write to a context with an ABORT still pending is offered to the
 scheduler only after the scheduler has taken the abort, so an abort never
@@ -240,8 +248,9 @@ capture that is already valid stays valid unless it is named, and a joined
 capture whose valid slot 0 is released goes on into slot 1 as an 11 ms
 capture. An accepted release clears the joined bit.
 
-The front-end count is the number of samples seen on ``fe_valid`` since
-the front-end reset ended.
+The front-end count numbers the samples seen on ``fe_valid`` since the
+front-end reset ended. The first sample present at or after the first
+front-end clock edge that samples ``fe_rst_n`` high is numbered 0.
 
 A capture fills each named slot with ``SLOT_SAMPLES`` consecutive samples
 (225,280 at full size), and a joined capture fills slot 0 and then slot 1
@@ -277,8 +286,9 @@ Each context ``c`` has a block at ``0x100 + 0x100 c``.
                                       core cycles, 0 for none, reset 0
    0x5C         CODE_PART       RW    [15:0] code sets of the partition,
                                       reset 0xFFFF
-   0x60         SLOT_PART       RW    [1:0] snapshot slots of the partition
-                                      (receiver build), reset 0x3
+   0x60         SLOT_PART       RW    [1:0] snapshot slots of the partition,
+                                      reset 0x3, read-write in both builds
+                                      and used by the receiver build
    0x64         WINDOW_FIRST    RW    [27:0] first 4 KB page of the
                                       partition's AXI window (address bits
                                       39:12, offload build), reset 0
@@ -307,9 +317,17 @@ Each context ``c`` has a block at ``0x100 + 0x100 c``.
 Setup, timeout and partition registers may be written at any time. A
 partition is checked at submission, and SLOT_PART also at a capture write
 (section 2.3). A new weight or priority applies from the next slot
-decision. The counters wrap modulo 2^32, and
-they are cleared by the core reset and by CONTROL. The record counters
-add a record's fields when its ring write ends, whether or not it failed.
+decision. Job numbers count the context's accepted submissions modulo 256,
+from 0 after the core reset.
+
+The counters wrap modulo 2^32, and they are cleared by the core reset and
+by CONTROL. The record counters add a record's fields at the end of its
+ring write as section 2.2 gives it, whether or not the write failed.
+SLOT_COUNT counts every slot that the sequencer takes. A discarded bin is
+run again, and the later bins of its job that the sequencer has already
+taken are cut and counted again when they run. How many are cut depends on
+timing, and it is at most 7, because at most 8 slots of a job are issued
+ahead of its last bin outcome.
 
 An ABORT write completes at once and sets the context's abort request,
 which QUEUE bit 6 shows until the scheduler takes it. Requests of several
@@ -359,8 +377,9 @@ A write response with an error latches the job number in RING_ERROR, frees
 the queue entry, sets the interrupt status bit and holds the context,
 while RING_HEAD does not advance and the next record goes to the same
 entry. A held context gets no slot and ends no job until software clears
-RING_ERROR by writing 1 to bit 0, which also clears bit 1. A second failed
-write while bit 0 is set keeps the first job number and sets bit 1. Every
+RING_ERROR. Writing 1 to bit 0 clears bits 1:0, and bits 15:8 keep the job
+number until the next failure that finds bit 0 clear. A failed write while
+bit 0 is set keeps the first job number and sets bit 1. Every
 job that ends is thus reported once, by its ring entry or by RING_ERROR,
 even after a full ring.
 
@@ -469,7 +488,8 @@ not change.
    0     ACCEPTED
    1     QUEUE_FULL     Four entries are allocated
    2     BAD_MODE       Mode above 4
-   3     BAD_K          K or B outside the mode's range (section 3.1)
+   3     BAD_K          K or B outside the mode's range (section 3.1), or
+                        ``N_p`` not a multiple of ``N_d`` in dual mode
    4     BAD_WINDOW     log2 W outside 6 to the build's maximum, except in
                         the full-code-space mode
    5     BAD_CODES      A named code set has a secondary length of 0 or
@@ -485,7 +505,8 @@ not change.
    ===== ============== =================================================
 
 Checks are made in the order of the table, and the first failing one is
-reported.
+reported. A refused submission completes with PSLVERR, SUBMIT_STATUS bits
+3:0 take its code and bits 15:8 keep the number of the last accepted job.
 
 2.7 Interrupts
 --------------
@@ -561,8 +582,10 @@ and twice that for a joined snapshot. A snapshot is long enough when::
     start >= 1
     start + ((((K + 1) N_P - 1) r_max) >> 30) + 2 < length
 
-with ``r_max`` the larger of the rate words of the first and last bins. The
-first check of the BAD_RATE line uses the same two rate words.
+with ``r_max`` the larger of the rate words of the first and last bins.
+With a bin count of 0 the last bin's rate word is taken as ``r0``, so
+``r_max`` is ``r0``. The first check of the BAD_RATE line uses the same two
+rate words.
 
 4. Record
 =========
@@ -577,7 +600,7 @@ context.
    ======== ==================================================================
    0        [1:0] context, [15:8] job number, [19:16] status, [23:20] peak
             count, [31:24] retries
-   1        [7:0] bins committed, [15:8] failing bin
+   1        [7:0] bins committed, [15:8] failing bin, 0 in an OK record
    2        Noise mean (float word)
    3        Threshold (float word)
    4        Phases above threshold
