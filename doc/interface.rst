@@ -478,7 +478,10 @@ includes the last bin, the job ends OK. An abort and a timeout in the
 same cycle give ABORTED, and an abort after a timeout has been taken
 leaves TIMEOUT. The ended job's tag is broadcast to every unit, which
 drops its work at frame granularity, so the other contexts' records do
-not change.
+not change. In the offload build reads of the ended job's snapshot can
+still be issued after its record, and their data and errors are
+discarded. No bound on how late such a read can come is given, so software
+must not assume that a snapshot buffer is free once the record is read.
 
 .. table:: Submission status
 
