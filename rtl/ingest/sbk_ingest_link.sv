@@ -9,6 +9,7 @@ module sbk_ingest_link (
   input  logic fe_rst_n,
   output logic core_linked,
   output logic core_open,
+  output logic core_fe_reset,
   output logic fe_open
 );
 
@@ -25,6 +26,8 @@ module sbk_ingest_link (
   logic fe_wait;
   logic fe_ack;
   logic fe_linked;
+  logic core_link_next;
+  logic core_fe_reset_held;
 
   logic fe_request_sync;
   logic fe_ack_sync;
@@ -64,12 +67,20 @@ module sbk_ingest_link (
   // Core side
   // ===========================================================================
 
+  assign core_link_next = !core_request && !core_wait && !fe_request_sync && !core_ack;
+
+  // A front-end reset is flagged from the cycle its request arrives until
+  // the cycle before the core links again, and a core reset alone leaves
+  // the flag low.
+  assign core_fe_reset = fe_request_sync || (core_fe_reset_held && !core_link_next);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      core_request <= 1'b1;
-      core_wait    <= 1'b0;
-      core_ack     <= 1'b0;
-      core_linked  <= 1'b0;
+      core_request       <= 1'b1;
+      core_wait          <= 1'b0;
+      core_ack           <= 1'b0;
+      core_linked        <= 1'b0;
+      core_fe_reset_held <= 1'b0;
     end else begin
       core_ack <= fe_request_sync;
       if (core_request && fe_ack_sync) begin
@@ -78,7 +89,8 @@ module sbk_ingest_link (
       end else if (core_wait && !fe_ack_sync) begin
         core_wait <= 1'b0;
       end
-      core_linked <= !core_request && !core_wait && !fe_request_sync && !core_ack;
+      core_linked        <= core_link_next;
+      core_fe_reset_held <= core_fe_reset;
     end
   end
 

@@ -15,27 +15,30 @@ module sbk_ingest_rx
   sbk_kill_if.sink      kill
 );
 
-  localparam int SLOTS      = 2;
-  localparam int SLOT_WORDS = SLOT_SAMPLES / INGEST_BEAT;
-  localparam int WORD_W     = $clog2(SLOT_WORDS);
-  localparam int BYTE_W     = 2 * SAMPLE_W;
-  localparam int WORD_BITS  = INGEST_BEAT * BYTE_W;
-  localparam int COUNT_W    = 32;
-  localparam int ENTRY_W    = COUNT_W + BYTE_W;
-  localparam int LANE_W     = $clog2(INGEST_BEAT);
+  localparam int SLOTS          = 2;
+  localparam int SLOT_WORDS     = SLOT_SAMPLES / INGEST_BEAT;
+  localparam int WORD_W         = $clog2(SLOT_WORDS);
+  localparam int BYTE_W         = 2 * SAMPLE_W;
+  localparam int WORD_BITS      = INGEST_BEAT * BYTE_W;
+  localparam int COUNT_W        = 32;
+  localparam int ENTRY_W        = COUNT_W + BYTE_W;
+  localparam int LANE_W         = $clog2(INGEST_BEAT);
+  localparam int DROPPED_STAGES = 3;
 
   logic core_linked;
   logic core_open;
+  logic core_fe_reset;
   logic fe_open;
 
   sbk_ingest_link u_link (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fe_clk      (fe_clk),
-    .fe_rst_n    (fe_rst_n),
-    .core_linked (core_linked),
-    .core_open   (core_open),
-    .fe_open     (fe_open)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fe_clk        (fe_clk),
+    .fe_rst_n      (fe_rst_n),
+    .core_linked   (core_linked),
+    .core_open     (core_open),
+    .core_fe_reset (core_fe_reset),
+    .fe_open       (fe_open)
   );
 
   // ===========================================================================
@@ -105,10 +108,15 @@ module sbk_ingest_rx
   // Dropped count into the core domain
   // ===========================================================================
 
+  // The front-end reset clears the count in one step that is not a Gray
+  // step. The count crosses through one stage more than the link's reset
+  // request, so a sample taken across that step reaches the decode only
+  // while core_fe_reset is set, and the core copy reads 0 instead.
   logic [COUNT_W-1:0] dropped_sync;
 
   sbk_sync #(
-    .WIDTH(COUNT_W)
+    .WIDTH  (COUNT_W),
+    .STAGES (DROPPED_STAGES)
   ) u_dropped (
     .clk   (clk),
     .rst_n (rst_n),
@@ -120,7 +128,7 @@ module sbk_ingest_rx
     logic [COUNT_W-1:0] value;
     value = dropped_sync;
     for (int s = 1; s < COUNT_W; s = s * 2) value = value ^ (value >> s);
-    capture.dropped <= value;
+    capture.dropped <= core_fe_reset ? '0 : value;
   end
 
   // ===========================================================================
