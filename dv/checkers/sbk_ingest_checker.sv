@@ -7,7 +7,8 @@
 module sbk_ingest_checker
   import sbk_pkg::*;
 #(
-  parameter bit OFFLOAD = 1'b1
+  parameter bit OFFLOAD        = 1'b1,
+  parameter int DROPPED_STAGES = 3
 ) (
   input logic                                   clk,
   input logic                                   rst_n,
@@ -74,7 +75,9 @@ module sbk_ingest_checker
   input logic                                   slot_joined,
   input logic                                   capture_active,
   input logic                                   capture_slot,
-  input logic                                   capture_joined
+  input logic                                   capture_joined,
+  input logic [31:0]                            dropped_gray,
+  input logic [31:0]                            dropped
 );
 
   localparam int TRACK   = 8;
@@ -284,6 +287,21 @@ module sbk_ingest_checker
     ) <= 1 || read_gray == '0)
     else $error("sbk_ingest: read pointer jumped");
 
+    // The core samples the Gray dropped count at every clock edge. Where
+    // the count moves by more than one bit just before or just after an
+    // edge, that sample can resolve to any mix of the two values, so the
+    // core copy must read 0 when the decode takes it. The decode takes the
+    // sample of DROPPED_STAGES edges before.
+    assert_dropped_gray :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      $past(rst_n, DROPPED_STAGES) &&
+          ($countones($past(dropped_gray, DROPPED_STAGES) ^ $past(dropped_gray, DROPPED_STAGES + 1)) > 1 ||
+           $countones($past(dropped_gray, DROPPED_STAGES - 1) ^ $past(dropped_gray, DROPPED_STAGES)) > 1)
+          |=> dropped == '0
+    )
+    else $error("sbk_ingest: dropped count decoded from a sample taken across a jump");
+
     assert_fifo_no_overflow :
     assert property (@(posedge fe_clk) disable iff (!fe_rst_n) fe_push |-> !fifo_full)
     else $error("sbk_ingest: sample FIFO full while linked");
@@ -406,7 +424,8 @@ endmodule
 `ifdef SBK_TB_RX
 
 bind sbk_ingest_rx sbk_ingest_checker #(
-  .OFFLOAD(1'b0)
+  .OFFLOAD        (1'b0),
+  .DROPPED_STAGES (DROPPED_STAGES)
 ) u_ingest_checker (
   .clk              (clk),
   .rst_n            (rst_n),
@@ -467,7 +486,9 @@ bind sbk_ingest_rx sbk_ingest_checker #(
   .slot_joined      (joined),
   .capture_active   (capture_active),
   .capture_slot     (capture_slot),
-  .capture_joined   (capture_joined)
+  .capture_joined   (capture_joined),
+  .dropped_gray     (dropped_gray),
+  .dropped          (capture.dropped)
 );
 
 `else
@@ -534,7 +555,9 @@ bind sbk_ingest_ax sbk_ingest_checker #(
   .slot_joined      (1'b0),
   .capture_active   (1'b0),
   .capture_slot     (1'b0),
-  .capture_joined   (1'b0)
+  .capture_joined   (1'b0),
+  .dropped_gray     ('0),
+  .dropped          ('0)
 );
 
 `endif
