@@ -63,6 +63,7 @@ class sbk_test_runner;
       "window_wrap":     test_window_wrap();
       "overflow_retry":  test_overflow_retry();
       "reset_capture":   test_reset_capture();
+      "reset_dropped":   test_reset_dropped();
       "reset_midjob":    test_reset_midjob();
       "joined_capture":  test_joined_capture();
       "capture_overlap": test_capture_overlap();
@@ -642,6 +643,122 @@ class sbk_test_runner;
     job.truth.valid = 1'b0;
     env.submit_job(job);
     env.wait_records(2);
+  endtask
+
+  // ===========================================================================
+  // DROPPED through a front-end reset alone
+  // ===========================================================================
+
+  // Samples dropped while the core was in reset, added to the count before
+  // it. The front end sees the reset through a two-flop crossing, so up to
+  // three samples at its start may still be stored.
+  task automatic dropped_after_core_reset(int cycles, output bit [31:0] dropped);
+    bit [31:0]       base;
+    longint unsigned start_count;
+    longint unsigned in_reset;
+    longint          added;
+
+    env.apb.read_ok(REG_DROPPED, base);
+    start_count = env.fe.count();
+    env.core_reset(cycles);
+    in_reset = env.fe.count() - start_count;
+    apb_after_reset();
+    env.wait_linked(100000);
+    env.apb.read_ok(REG_DROPPED, dropped);
+    added = longint'(dropped) - longint'(base);
+    if (added < longint'(in_reset) - 3 || added > longint'(env.fe.count() - start_count))
+      `SBK_ERROR(("DROPPED went from %0d to %0d over a core reset of %0d samples, %0d samples seen in all",
+                  base, dropped, in_reset, env.fe.count() - start_count));
+    checks++;
+  endtask
+
+  task automatic test_reset_dropped();
+    sbk_job_cfg cfg;
+    sbk_signal  signal;
+    bit [31:0]  dropped;
+    bit [31:0]  value;
+    bit         error;
+    bit         fell;
+    bit         rose;
+    bit         cleared;
+    bit         down;
+    int         reads;
+    int         zeros;
+    int         after;
+
+    if (offload) $fatal(1, "reset_dropped runs in the receiver build");
+    cfg    = l5_dual_cfg(4, LOG2_W_MIN, 2, 0.0);
+    signal = l5_signal(cfg, 1, default_cn0());
+    env.wait_linked(100000);
+    env.fe.gap_percent = 0;
+    env.fe.source      = signal;
+
+    // nothing dropped once linked
+    repeat (20) @(posedge env.sys.fe_clk);
+    env.apb.read_ok(REG_DROPPED, dropped);
+    repeat (200) @(posedge env.sys.fe_clk);
+    env.apb.read_ok(REG_DROPPED, value);
+    if (value !== dropped) `SBK_ERROR(("DROPPED moved from %0d to %0d while linked", dropped, value));
+    checks++;
+
+    // a large count from a long core reset, which DROPPED keeps
+    dropped_after_core_reset(36000, dropped);
+    if (dropped <= 32'd1000) `SBK_ERROR(("DROPPED reads %0d, the test needs over 1,000", dropped));
+    repeat (100) @(posedge env.sys.fe_clk);
+    env.apb.read_ok(REG_DROPPED, value);
+    if (value !== dropped) `SBK_ERROR(("DROPPED moved from %0d to %0d while linked", dropped, value));
+    checks++;
+    $display("[%0t] reset_dropped: %0d samples dropped in a core reset", $time, dropped);
+
+    // Front-end reset alone with the port quiet, DROPPED read back to back.
+    // Every read returns the old count or 0, 0 while the linked bit is low,
+    // and 0 once linked again.
+    env.fe.source = null;
+    repeat (4) @(posedge env.sys.fe_clk);
+    fell  = 1'b0;
+    rose  = 1'b0;
+    reads = 0;
+    zeros = 0;
+    after = 0;
+    fork
+      begin
+        repeat ($urandom_range(6, 2)) @(posedge env.sys.fe_clk);
+        env.fe_reset($urandom_range(12, 8));
+      end
+      begin
+        cleared = 1'b0;
+        while (after < 20) begin
+          down = fell && !rose && !sbk_hub::linked;
+          env.apb.transfer(1'b0, REG_DROPPED, 32'h0, value, error, 1'b1);
+          down = down && !sbk_hub::linked;
+          reads++;
+          if (error) `SBK_ERROR(("DROPPED read %0d refused with PSLVERR", reads));
+          if (value === 32'd0) begin
+            cleared = 1'b1;
+            zeros++;
+          end else if (value !== dropped || cleared) begin
+            `SBK_ERROR(("DROPPED read %0d through a front-end reset gave %0d, expected %0s", reads,
+                        value, cleared ? "0" : $sformatf("%0d or 0", dropped)));
+          end
+          if (down && value !== 32'd0)
+            `SBK_ERROR(("DROPPED read %0d gave %0d with the front end not linked", reads, value));
+          if (!sbk_hub::linked) fell = 1'b1;
+          if (fell && sbk_hub::linked) rose = 1'b1;
+          if (rose) after++;
+          if (reads > 20000) $fatal(1, "front end not linked again after %0d DROPPED reads", reads);
+        end
+      end
+    join
+    if (!fell || zeros == 0 || value !== 32'd0)
+      `SBK_ERROR(("front-end reset: link fell %0d, %0d of %0d DROPPED reads 0, last %0d", fell, zeros,
+                  reads, value));
+    checks++;
+    $display("[%0t] reset_dropped: %0d DROPPED reads through the front-end reset, %0d of them 0",
+             $time, reads, zeros);
+
+    // the count starts again from 0
+    env.fe.source = signal;
+    dropped_after_core_reset($urandom_range(4000, 2000), value);
   endtask
 
   // ===========================================================================
