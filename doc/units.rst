@@ -147,6 +147,15 @@ slot word. A slot belongs to the context that captured it until that
 context releases it. The snapshot store is single-port, and a slot is never
 read while it is capturing.
 
+The front end counts the samples that it drops in Gray code, and the count
+crosses into the core through three flops, one more than the link's reset
+request. The front-end reset clears the count in one step that is not a
+Gray step. To avoid decoding a mix of the old and new bits, the core copy
+reads 0 in every cycle in which the linked bit is low after that reset, and
+it follows the count again from the cycle in which the core links. A sample
+taken across the clear reaches the decode only in that time, because it
+crosses one stage behind the request. A core reset alone leaves the count.
+
 One capture runs at a time. A capture command that arrives while another is
 in progress is refused, whatever its context, and a capture is accepted only
 while the link is open, which the ingest sees one cycle before the linked
