@@ -252,6 +252,11 @@ The front-end count numbers the samples seen on ``fe_valid`` since the
 front-end reset ended. The first sample present at or after the first
 front-end clock edge that samples ``fe_rst_n`` high is numbered 0.
 
+DROPPED is counted in the front-end domain. It counts the samples seen on
+``fe_valid`` that were not stored because the link was down or the sample
+FIFO was full, so it also counts the samples dropped during a core reset.
+A core reset leaves it, and only the front-end reset clears it (section 5).
+
 A capture fills each named slot with ``SLOT_SAMPLES`` consecutive samples
 (225,280 at full size), and a joined capture fills slot 0 and then slot 1
 with no gap. The first sample arrives after the write's setup phase begins
@@ -643,7 +648,8 @@ result committed.
 =========
 
 Each reset may be asserted alone at any time. The core reset returns every
-register, queue and unit of the core domain to its reset state and drops
+register, queue and unit of the core domain to its reset state, except
+DROPPED (section 2.3), and drops
 any job in progress without a record, including a parked record and one
 whose ring write has started. From the first core clock edge of the reset
 until it ends, PREADY, RREADY and BREADY stay low and no AXI request is
@@ -675,6 +681,12 @@ accepting a capture that the handshake then aborts.
 A capture request made after the linked bit reads 1 stores no sample from
 before it. The front-end reset changes no register of the core domain
 other than SLOT_STATUS, SLOT0_FIRST, SLOT1_FIRST and DROPPED.
+
+The front-end reset also clears DROPPED. A DROPPED read returns the old
+count until the reset request reaches the core, and 0 from the cycle in
+which the linked bit falls until the cycle before it reads 1 again. From
+then on it returns the samples dropped since the front-end reset ended,
+including those seen on ``fe_valid`` before the link was up.
 
 6. Concurrent requests
 ======================
