@@ -595,9 +595,9 @@ module sbk_sched
         next_offset = (CTX_W + 1)'(offset);
       end
     end
-    // The distance is cut to CTX_W bits before it is widened, because a
-    // wider cast would carry the subtraction's borrow into the compare
-    for (int c = 0; c < CTX; c++) passed[c] = {1'b0, CTX_W'(CTX_W'(c) - turn - CTX_W'(1))} < next_offset;
+    // The distance must stay CTX_W bits wide inside the concatenation. A wider
+    // cast or context would carry the subtraction's borrow into the compare.
+    for (int c = 0; c < CTX; c++) passed[c] = {1'b0, CTX_W'(c) - turn - CTX_W'(1)} < next_offset;
 
     advancing  = !priority_valid && !keep_turn && hold_turn;
     settle     = !priority_valid && !priority_hold && !keep_turn && !hold_turn && !next_valid &&
