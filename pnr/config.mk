@@ -64,9 +64,6 @@ export CORE_ASPECT_RATIO      = 1
 # Timing closure
 # =============================================================================
 
-# Resets are timed from placement on, once the repair step has built their
-# buffer trees.
-export SBK_TIME_RESETS        = 1
 export HOLD_SLACK_MARGIN      = 15
 export SETUP_SLACK_MARGIN     = 0
 

@@ -71,12 +71,11 @@ set_max_fanout 16 [current_design]
 # Exceptions
 # =============================================================================
 
-# Resets are false paths until placement, because the reset nets reach
-# every register unbuffered before then and their delay means nothing.
-# Layout can set SBK_TIME_RESETS=1 to time them once the tree is built.
-if {![info exists ::env(SBK_TIME_RESETS)] || !$::env(SBK_TIME_RESETS)} {
-  set_false_path -from [get_ports -quiet {core_rst_n fe_rst_n rst_n}]
-}
+# The resets are timed like any other input, in synthesis and in layout.
+# They are synchronous and reach the registers through their data logic,
+# and synthesis builds a buffer tree into the netlist wherever a signal
+# reaches eight or more data pins, so the reset nets are buffered before
+# placement and their delay is that of a real tree.
 
 # The two clocks have no phase relation. Every path between them ends in a
 # synchronizer or in the core register that samples a FIFO entry after its
