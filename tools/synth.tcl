@@ -148,6 +148,10 @@ foreach instance $instances {
   report_checks -path_count 5 -digits 1 -to [get_cells $instance/*] > $out/paths_$instance.rpt
 }
 
+if {[llength $arg(resets)] > 0} {
+  report_checks -path_count 5 -digits 1 -from [get_ports $arg(resets)] > $out/paths_resets.rpt
+}
+
 # Registers by instance, from the flat view of the netlist. all_registers
 # also returns the clocked macros, which are left out here.
 set registers {}
