@@ -211,12 +211,13 @@ HOLD_SCRIPT      := syn/hold.tcl
 # Synthesis times setup only, so hold is timed by OpenSTA on the written
 # netlist with the fast-corner libraries. The script writes hold.rpt and the
 # hold path reports into OUT.
-# $(call hold_cmd,TOP,OUT,SDC,LIBS)
+# $(call hold_cmd,TOP,OUT,SDC,LIBS,RESETS)
 hold_cmd = HOLD_TOP=$(1) \
   HOLD_NETLIST=$(2)/netlist.v \
   HOLD_SDC=$(3) \
   HOLD_OUT=$(2) \
   HOLD_LIBS="$(4)" \
+  HOLD_RESETS="$(5)" \
   $(STA) -no_init -no_splash -threads $(SYN_THREADS) -exit $(HOLD_SCRIPT) \
   > $(2)/hold.log 2>&1
 
@@ -230,7 +231,7 @@ PNR_REPORT       := tools/pnr_report.py
 PNR_NICE         ?= nice -n 10
 
 # The flow runs in OUT/ with its own make, so none of this make's flags
-# reach it. The SDC reads SBK_TIME_RESETS from the environment.
+# reach it.
 # $(call pnr_make,TOP,NETLIST,OUT,CONFIG,SDC,TARGET,LOG)
 pnr_make = mkdir -p $(3) && cd $(3) && \
   env MAKEFLAGS= MAKELEVEL= $(PNR_NICE) make -f $(FLOW_HOME)/Makefile \
