@@ -286,7 +286,7 @@ $(foreach b,$(BUILDS),synth-hold-$(b)): synth-hold-%: FORCE
 	done
 	@test -f $(SYNTH_DIR)/$*/netlist.v || { echo "hold $*: no netlist, run make synth-$* first"; exit 1; }
 	@rm -f $(SYNTH_DIR)/$*/hold*.rpt $(SYNTH_DIR)/$*/hold.log
-	$(call hold_cmd,$($*.top),$(SYNTH_DIR)/$*,$(SYNTH_SDC),$(HOLD_LIBS)) || \
+	$(call hold_cmd,$($*.top),$(SYNTH_DIR)/$*,$(SYNTH_SDC),$(HOLD_LIBS),$($*.resets)) || \
 	  { tail -n 20 $(SYNTH_DIR)/$*/hold.log; exit 1; }
 
 $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE

@@ -6,7 +6,7 @@
 # Arguments
 # =============================================================================
 
-foreach name {HOLD_TOP HOLD_NETLIST HOLD_SDC HOLD_LIBS HOLD_OUT} {
+foreach name {HOLD_TOP HOLD_NETLIST HOLD_SDC HOLD_LIBS HOLD_RESETS HOLD_OUT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     error "hold.tcl: $name is not set"
   }
@@ -57,6 +57,8 @@ report_checks -path_delay min -group_path_count 5 -digits 1 \
   -from [all_inputs -no_clocks] > $out/hold_inputs.rpt
 report_checks -path_delay min -group_path_count 5 -digits 1 \
   -to [all_outputs] > $out/hold_outputs.rpt
+report_checks -path_delay min -group_path_count 5 -digits 1 \
+  -from [get_ports $::env(HOLD_RESETS)] > $out/hold_resets.rpt
 report_checks -path_delay min -group_path_count 1000 -format end -digits 1 > $out/hold_endpoints.rpt
 
 report_worst_slack -min -digits 1 > $out/hold.rpt
