@@ -286,8 +286,13 @@ def summarize(folder, build, units, parts, crossing):
                 raise ReportError(f"paths_{instance}: endpoint {path['end']} lies outside the unit")
         summary["unit_paths"][instance] = unit_paths
 
+    reset_paths = parse_paths(read_text(folder, "paths_resets.rpt"))
+    if not reset_paths:
+        raise ReportError("paths_resets: no path from a reset input")
+    summary["reset_paths"] = reset_paths
+
     hold = parse_hold(read_text(folder, "hold.rpt"))
-    for group in ("paths", "registers", "macros", "inputs", "outputs"):
+    for group in ("paths", "registers", "macros", "inputs", "outputs", "resets"):
         paths = parse_timer_paths(read_text(folder, f"hold_{group}.rpt"), f"hold_{group}")
         hold[group] = paths[:20]
     summary["hold"] = hold
@@ -320,7 +325,7 @@ def print_summary(summary):
     print(f"  WHS netlist (ps)     {hold['worst']:.1f}")
     print(f"  THS netlist (ps)     {hold['total']:.1f}")
     print(f"  failing endpoints    {hold['failing']}")
-    for group in ("registers", "macros", "inputs", "outputs"):
+    for group in ("registers", "macros", "inputs", "outputs", "resets"):
         path = hold[group][0]
         print(f"  worst {group:<10} {path['slack']:>9.1f}  "
               f"{short(path['start'], 40)} -> {short(path['end'], 40)}")
@@ -353,6 +358,11 @@ def print_summary(summary):
     print(f"  {'#':>2} {'slack ps':>9} {'depth':>5}  start -> end")
     for rank, path in enumerate(summary["paths"], 1):
         print(f"  {rank:>2} {path['slack']:>9.1f} {path['depth']:>5}  "
+              f"{short(path['start'])} -> {short(path['end'])}")
+    print()
+    print(f"  {'reset':<10} {'slack ps':>9} {'depth':>5}  start -> end")
+    for path in summary["reset_paths"]:
+        print(f"  {'':<10} {path['slack']:>9.1f} {path['depth']:>5}  "
               f"{short(path['start'])} -> {short(path['end'])}")
     print()
     print(f"  {'unit':<10} {'slack ps':>9} {'depth':>5}  start -> end")
