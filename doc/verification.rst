@@ -45,8 +45,9 @@ also be run alone.
 ``make acceptance`` runs outside CI.
 
 Every Verilator waiver is in ``lint/waivers.vlt`` with its reason, and slang
-runs with the options in ``lint/slang.opts``. A lint or elaboration step
-fails when its file list is missing.
+runs with the options in ``lint/slang.opts``. Every warning of either tool
+fails lint, and slang has no waiver. A lint or elaboration step fails when
+its file list is missing.
 
 1.1 Run Time
 ------------
