@@ -148,8 +148,11 @@ foreach instance $instances {
   report_checks -path_count 5 -digits 1 -to [get_cells $instance/*] > $out/paths_$instance.rpt
 }
 
-if {[llength $arg(resets)] > 0} {
-  report_checks -path_count 5 -digits 1 -from [get_ports $arg(resets)] > $out/paths_resets.rpt
+# Five paths from each reset input, since the worst five overall would all
+# be from the core reset
+file delete $out/paths_resets.rpt
+foreach reset $arg(resets) {
+  report_checks -path_count 5 -digits 1 -from [get_ports $reset] >> $out/paths_resets.rpt
 }
 
 # Registers by instance, from the flat view of the netlist. all_registers

@@ -166,7 +166,7 @@ def parse_timer_paths(text, name):
                       "slack": float(slack.group(1))})
     if not paths:
         raise ReportError(f"{name}: no path")
-    return paths
+    return sorted(paths, key=lambda path: path["slack"])
 
 
 def parse_paths(text):
@@ -289,7 +289,7 @@ def summarize(folder, build, units, parts, crossing):
     reset_paths = parse_paths(read_text(folder, "paths_resets.rpt"))
     if not reset_paths:
         raise ReportError("paths_resets: no path from a reset input")
-    summary["reset_paths"] = reset_paths
+    summary["reset_paths"] = sorted(reset_paths, key=lambda path: path["slack"])
 
     hold = parse_hold(read_text(folder, "hold.rpt"))
     for group in ("paths", "registers", "macros", "inputs", "outputs", "resets"):
