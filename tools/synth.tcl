@@ -148,6 +148,13 @@ foreach instance $instances {
   report_checks -path_count 5 -digits 1 -to [get_cells $instance/*] > $out/paths_$instance.rpt
 }
 
+# Five paths from each reset input, since the worst five overall would all
+# be from the core reset
+file delete $out/paths_resets.rpt
+foreach reset $arg(resets) {
+  report_checks -path_count 5 -digits 1 -from [get_ports $reset] >> $out/paths_resets.rpt
+}
+
 # Registers by instance, from the flat view of the netlist. all_registers
 # also returns the clocked macros, which are left out here.
 set registers {}
