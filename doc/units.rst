@@ -245,7 +245,11 @@ that job with that bin or a later one that it holds at the pulse. With
 tag's noise bit is set only together with ``whole_job``. A frame
 already in the FFT finishes under its killed flag and is discarded at the
 output. A source cut short finishes its frame with zeros under the killed
-flag, because frames are atomic. Commands accepted after the pulse are
+flag, because frames are atomic. The feed drops a wipe frame that arrives
+killed, and one that differs from its running live forward frame, which is
+left over from a block command held on its port across the pulse. While the
+running forward frame is killed it takes no wipe data, and a frame at the
+port waits for the next one. Commands accepted after the pulse are
 unaffected. A killed bin counts as read in both interlocks from the pulse
 onward, and the combiner and peak unit drop its results. A bin header of
 killed work that is still waiting at the pulse is withdrawn in the next

@@ -18,7 +18,10 @@ module sbk_xmul_checker
   input sbk_block_cmd_t block_cmd,
 
   // wipe frames
+  input logic wipe_valid,
   input logic wipe_ready,
+  input logic wipe_first,
+  input logic wipe_killed,
 
   // FFT input and output
   input logic                       fft_in_valid,
@@ -62,7 +65,10 @@ module sbk_xmul_checker
   input logic           write_previous_open,
   input logic           queue_push,
   input logic           queue_full,
-  input logic     [4:0] feed_occupancy
+  input logic     [4:0] feed_occupancy,
+  input logic           feed_running,
+  input logic           feed_frame_killed,
+  input logic           feed_discard
 );
 
   localparam int BEATS = N / LANES;
@@ -201,6 +207,18 @@ module sbk_xmul_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     in_fire && fft_in_hdr.killed && !fft_in_last |=> !in_fire || fft_in_hdr.killed)
   else $error("sbk_xmul: killed flag fell inside a frame");
+
+  // ===========================================================================
+  // Wipe frames at the feed
+  // ===========================================================================
+
+  // A killed feed frame takes no wipe data, so an unmarked frame at the port
+  // belongs to a later feed frame and must wait for it.
+  assert_wipe_waits_for_live_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wipe_valid && wipe_ready && wipe_first && !feed_discard && feed_running && feed_frame_killed
+      |-> wipe_killed)
+  else $error("sbk_xmul: unmarked wipe frame dropped while the running feed frame is killed");
 
   // ===========================================================================
   // Block commands match forward frames
@@ -504,7 +522,10 @@ bind sbk_xmul sbk_xmul_checker u_checker (
   .block_valid        (blocks.valid),
   .block_ready        (blocks.ready),
   .block_cmd          (blocks.cmd),
+  .wipe_valid         (wipe_frames.valid),
   .wipe_ready         (wipe_frames.ready),
+  .wipe_first         (wipe_frames.first),
+  .wipe_killed        (wipe_frames.hdr.killed),
   .fft_in_valid       (fft_in.valid),
   .fft_in_ready       (fft_in.ready),
   .fft_in_data        (fft_in.data),
@@ -540,5 +561,8 @@ bind sbk_xmul sbk_xmul_checker u_checker (
   .write_previous_open(u_window.previous_open),
   .queue_push         (queue_push),
   .queue_full         (queue_full),
-  .feed_occupancy     (u_feed.occupancy)
+  .feed_occupancy     (u_feed.occupancy),
+  .feed_running       (u_feed.running),
+  .feed_frame_killed  (u_feed.frame_killed),
+  .feed_discard       (u_feed.wipe_discard)
 );

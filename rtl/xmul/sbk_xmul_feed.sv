@@ -163,12 +163,15 @@ module sbk_xmul_feed
                    && (current.source == SOURCE_WIPE) && credit_ok
                    && (wipe_open || (wipe_frames.first && wipe_match));
 
-  // A frame that starts killed, or that is not the one expected next, is
-  // left over from killed work and is dropped whole.
+  // A frame that starts killed, or that is not the one a live wipe frame
+  // expects, is left over from killed work and is dropped whole. A killed
+  // running frame takes no wipe data, so the frame at the port belongs to a
+  // later feed frame and waits for it.
   assign wipe_drop_first = wipe_frames.valid && !wipe_discard && !wipe_open
                         && wipe_frames.first
                         && (wipe_frames.hdr.killed
-                         || (running && (current.source == SOURCE_WIPE) && !wipe_match));
+                         || (running && !frame_killed && (current.source == SOURCE_WIPE)
+                             && !wipe_match));
 
   assign wipe_frames.ready = rst_n && (wipe_discard || wipe_take || wipe_drop_first);
 
