@@ -166,7 +166,9 @@ the ingest.
 
 The code-chip store holds 16 code sets written over APB. A replica frame
 reads four samples' chips a cycle with the chip index ``floor(i * 10230 /
-N_P)``, which is a multiply by a constant.
+N_P)``, which is a multiply by a constant. Only elements below ``N_P`` read
+the store. The second half of the frame is zero, so every read stays within
+the 160 rows of the named set.
 
 4.2 Spectrum stores
 -------------------

@@ -68,7 +68,15 @@ module sbk_xmul_checker
   input logic     [4:0] feed_occupancy,
   input logic           feed_running,
   input logic           feed_frame_killed,
-  input logic           feed_discard
+  input logic           feed_discard,
+
+  // replica reads of the code-chip store
+  input logic                                 feed_start,
+  input sbk_tag_t                             feed_tag,
+  input sbk_frame_kind_e                      feed_kind,
+  input logic                                 chip_read,
+  input logic [sbk_xmul_pkg::CHIP_ADDR_W-1:0] chip_row_even,
+  input logic [sbk_xmul_pkg::CHIP_ADDR_W-1:0] chip_row_odd
 );
 
   localparam int BEATS = N / LANES;
@@ -219,6 +227,58 @@ module sbk_xmul_checker
     wipe_valid && wipe_ready && wipe_first && !feed_discard && feed_running && feed_frame_killed
       |-> wipe_killed)
   else $error("sbk_xmul: unmarked wipe frame dropped while the running feed frame is killed");
+
+  // ===========================================================================
+  // Code-chip reads within the named set
+  // ===========================================================================
+
+  localparam int SET_ROWS = sbk_xmul_pkg::CHIP_ROWS;
+
+  typedef struct packed {
+    logic [CODE_SET_W-1:0] data_set;
+    logic [CODE_SET_W-1:0] pilot_set;
+    logic [CODE_SET_W-1:0] noise_set;
+  } slot_sets_t;
+
+  slot_sets_t                  slot_sets  [sbk_tag_t];
+  logic                        read_known;
+  logic       [CODE_SET_W-1:0] read_set;
+
+  // The set comes from the slot command and is latched when the frame starts.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_sets.delete();
+      read_known <= 1'b0;
+    end else begin
+      if (slot_valid && slot_ready) begin
+        slot_sets[slot_tag] = '{data_set: slot_cmd.data_set, pilot_set: slot_cmd.pilot_set,
+                                noise_set: slot_cmd.noise_set};
+      end
+      if (feed_start) begin
+        read_known <= slot_sets.exists(feed_tag);
+        if (slot_sets.exists(feed_tag)) begin
+          case (feed_kind)
+            FRAME_NOISE_CODE: read_set <= slot_sets[feed_tag].noise_set;
+            FRAME_REPLICA_P:  read_set <= slot_sets[feed_tag].pilot_set;
+            default:          read_set <= slot_sets[feed_tag].data_set;
+          endcase
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  function automatic logic in_set(input logic [sbk_xmul_pkg::CHIP_ADDR_W-1:0] row,
+                                  input logic [CODE_SET_W-1:0] set);
+    in_set = (int'(row) >= int'(set) * SET_ROWS) && (int'(row) < (int'(set) + 1) * SET_ROWS);
+  endfunction
+
+  assert_chip_read_in_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chip_read |-> read_known && in_set(chip_row_even, read_set) && in_set(chip_row_odd, read_set))
+  else $error("sbk_xmul: code-store read of rows %0d and %0d outside set %0d", chip_row_even,
+              chip_row_odd, read_set);
 
   // ===========================================================================
   // Block commands match forward frames
@@ -564,5 +624,11 @@ bind sbk_xmul sbk_xmul_checker u_checker (
   .feed_occupancy     (u_feed.occupancy),
   .feed_running       (u_feed.running),
   .feed_frame_killed  (u_feed.frame_killed),
-  .feed_discard       (u_feed.wipe_discard)
+  .feed_discard       (u_feed.wipe_discard),
+  .feed_start         (feed_start),
+  .feed_tag           (feed_frame.hdr.tag),
+  .feed_kind          (feed_frame.hdr.kind),
+  .chip_read          (chip_read),
+  .chip_row_even      (chip_row_even),
+  .chip_row_odd       (chip_row_odd)
 );

@@ -243,7 +243,8 @@ module sbk_xmul_feed
   assign spec_beat   = beat;
 
   // Four consecutive samples span at most two chip words, so the even and
-  // odd banks are read at once.
+  // odd banks are read at once. The second half of a replica frame is zero
+  // and reads nothing, because its chip count runs past the set's rows.
   always_comb begin
     logic [CHIP_ACC_W-CHIP_SHIFT-6:0] word;
     logic [          CHIP_ADDR_W-1:0] row;
@@ -251,7 +252,8 @@ module sbk_xmul_feed
     word          = chip_acc[0][CHIP_ACC_W-1:CHIP_SHIFT+5];
     row           = CHIP_ADDR_W'(word[CHIP_ACC_W-CHIP_SHIFT-6:1]);
     next_row      = (row == CHIP_ADDR_W'(CHIP_ROWS - 1)) ? row : row + 1'b1;
-    chip_read     = issue && (current.source == SOURCE_REPLICA) && !frame_killed;
+    chip_read     = issue && (current.source == SOURCE_REPLICA) && !frame_killed
+                    && (beat < BEAT_W'(ZERO_BEAT));
     chip_row_odd  = current.chip_base + row;
     chip_row_even = current.chip_base + (word[0] ? next_row : row);
   end
