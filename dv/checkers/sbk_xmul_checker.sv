@@ -18,7 +18,10 @@ module sbk_xmul_checker
   input sbk_block_cmd_t block_cmd,
 
   // wipe frames
+  input logic wipe_valid,
   input logic wipe_ready,
+  input logic wipe_first,
+  input logic wipe_killed,
 
   // FFT input and output
   input logic                       fft_in_valid,
@@ -62,7 +65,18 @@ module sbk_xmul_checker
   input logic           write_previous_open,
   input logic           queue_push,
   input logic           queue_full,
-  input logic     [4:0] feed_occupancy
+  input logic     [4:0] feed_occupancy,
+  input logic           feed_running,
+  input logic           feed_frame_killed,
+  input logic           feed_discard,
+
+  // replica reads of the code-chip store
+  input logic                                 feed_start,
+  input sbk_tag_t                             feed_tag,
+  input sbk_frame_kind_e                      feed_kind,
+  input logic                                 chip_read,
+  input logic [sbk_xmul_pkg::CHIP_ADDR_W-1:0] chip_row_even,
+  input logic [sbk_xmul_pkg::CHIP_ADDR_W-1:0] chip_row_odd
 );
 
   localparam int BEATS = N / LANES;
@@ -201,6 +215,70 @@ module sbk_xmul_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     in_fire && fft_in_hdr.killed && !fft_in_last |=> !in_fire || fft_in_hdr.killed)
   else $error("sbk_xmul: killed flag fell inside a frame");
+
+  // ===========================================================================
+  // Wipe frames at the feed
+  // ===========================================================================
+
+  // A killed feed frame takes no wipe data, so an unmarked frame at the port
+  // belongs to a later feed frame and must wait for it.
+  assert_wipe_waits_for_live_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wipe_valid && wipe_ready && wipe_first && !feed_discard && feed_running && feed_frame_killed
+      |-> wipe_killed)
+  else $error("sbk_xmul: unmarked wipe frame dropped while the running feed frame is killed");
+
+  // ===========================================================================
+  // Code-chip reads within the named set
+  // ===========================================================================
+
+  localparam int SET_ROWS = sbk_xmul_pkg::CHIP_ROWS;
+
+  typedef struct packed {
+    logic [CODE_SET_W-1:0] data_set;
+    logic [CODE_SET_W-1:0] pilot_set;
+    logic [CODE_SET_W-1:0] noise_set;
+  } slot_sets_t;
+
+  slot_sets_t                  slot_sets  [sbk_tag_t];
+  logic                        read_known;
+  logic       [CODE_SET_W-1:0] read_set;
+
+  // The set comes from the slot command and is latched when the frame starts.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_sets.delete();
+      read_known <= 1'b0;
+    end else begin
+      if (slot_valid && slot_ready) begin
+        slot_sets[slot_tag] = '{data_set: slot_cmd.data_set, pilot_set: slot_cmd.pilot_set,
+                                noise_set: slot_cmd.noise_set};
+      end
+      if (feed_start) begin
+        read_known <= slot_sets.exists(feed_tag);
+        if (slot_sets.exists(feed_tag)) begin
+          case (feed_kind)
+            FRAME_NOISE_CODE: read_set <= slot_sets[feed_tag].noise_set;
+            FRAME_REPLICA_P:  read_set <= slot_sets[feed_tag].pilot_set;
+            default:          read_set <= slot_sets[feed_tag].data_set;
+          endcase
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  function automatic logic in_set(input logic [sbk_xmul_pkg::CHIP_ADDR_W-1:0] row,
+                                  input logic [CODE_SET_W-1:0] set);
+    in_set = (int'(row) >= int'(set) * SET_ROWS) && (int'(row) < (int'(set) + 1) * SET_ROWS);
+  endfunction
+
+  assert_chip_read_in_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chip_read |-> read_known && in_set(chip_row_even, read_set) && in_set(chip_row_odd, read_set))
+  else $error("sbk_xmul: code-store read of rows %0d and %0d outside set %0d", chip_row_even,
+              chip_row_odd, read_set);
 
   // ===========================================================================
   // Block commands match forward frames
@@ -504,7 +582,10 @@ bind sbk_xmul sbk_xmul_checker u_checker (
   .block_valid        (blocks.valid),
   .block_ready        (blocks.ready),
   .block_cmd          (blocks.cmd),
+  .wipe_valid         (wipe_frames.valid),
   .wipe_ready         (wipe_frames.ready),
+  .wipe_first         (wipe_frames.first),
+  .wipe_killed        (wipe_frames.hdr.killed),
   .fft_in_valid       (fft_in.valid),
   .fft_in_ready       (fft_in.ready),
   .fft_in_data        (fft_in.data),
@@ -540,5 +621,14 @@ bind sbk_xmul sbk_xmul_checker u_checker (
   .write_previous_open(u_window.previous_open),
   .queue_push         (queue_push),
   .queue_full         (queue_full),
-  .feed_occupancy     (u_feed.occupancy)
+  .feed_occupancy     (u_feed.occupancy),
+  .feed_running       (u_feed.running),
+  .feed_frame_killed  (u_feed.frame_killed),
+  .feed_discard       (u_feed.wipe_discard),
+  .feed_start         (feed_start),
+  .feed_tag           (feed_frame.hdr.tag),
+  .feed_kind          (feed_frame.hdr.kind),
+  .chip_read          (chip_read),
+  .chip_row_even      (chip_row_even),
+  .chip_row_odd       (chip_row_odd)
 );

@@ -163,12 +163,15 @@ module sbk_xmul_feed
                    && (current.source == SOURCE_WIPE) && credit_ok
                    && (wipe_open || (wipe_frames.first && wipe_match));
 
-  // A frame that starts killed, or that is not the one expected next, is
-  // left over from killed work and is dropped whole.
+  // A frame that starts killed, or that is not the one a live wipe frame
+  // expects, is left over from killed work and is dropped whole. A killed
+  // running frame takes no wipe data, so the frame at the port belongs to a
+  // later feed frame and waits for it.
   assign wipe_drop_first = wipe_frames.valid && !wipe_discard && !wipe_open
                         && wipe_frames.first
                         && (wipe_frames.hdr.killed
-                         || (running && (current.source == SOURCE_WIPE) && !wipe_match));
+                         || (running && !frame_killed && (current.source == SOURCE_WIPE)
+                             && !wipe_match));
 
   assign wipe_frames.ready = rst_n && (wipe_discard || wipe_take || wipe_drop_first);
 
@@ -240,7 +243,8 @@ module sbk_xmul_feed
   assign spec_beat   = beat;
 
   // Four consecutive samples span at most two chip words, so the even and
-  // odd banks are read at once.
+  // odd banks are read at once. The second half of a replica frame is zero
+  // and reads nothing, because its chip count runs past the set's rows.
   always_comb begin
     logic [CHIP_ACC_W-CHIP_SHIFT-6:0] word;
     logic [          CHIP_ADDR_W-1:0] row;
@@ -248,7 +252,8 @@ module sbk_xmul_feed
     word          = chip_acc[0][CHIP_ACC_W-1:CHIP_SHIFT+5];
     row           = CHIP_ADDR_W'(word[CHIP_ACC_W-CHIP_SHIFT-6:1]);
     next_row      = (row == CHIP_ADDR_W'(CHIP_ROWS - 1)) ? row : row + 1'b1;
-    chip_read     = issue && (current.source == SOURCE_REPLICA) && !frame_killed;
+    chip_read     = issue && (current.source == SOURCE_REPLICA) && !frame_killed
+                    && (beat < BEAT_W'(ZERO_BEAT));
     chip_row_odd  = current.chip_base + row;
     chip_row_even = current.chip_base + (word[0] ? next_row : row);
   end
