@@ -152,6 +152,7 @@ class sbk_test_runner;
       "boundary_idle_four": test_boundary_idle(4);
       "netlist_reset":   test_netlist_reset();
       "netlist_job":     test_netlist_job();
+      "last_code_set":   test_last_code_set();
       default:           $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1748,6 +1749,7 @@ class sbk_test_runner;
 `include "sbk_tb_tests_modes.svh"
 `include "sbk_tb_tests_full.svh"
 `include "sbk_tb_tests_interlock.svh"
+`include "sbk_tb_tests_codeset.svh"
 
   // ===========================================================================
   // Statistical acceptance

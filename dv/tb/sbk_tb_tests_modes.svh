@@ -46,7 +46,7 @@
   // The data mode takes the lowest hypothesis index whose chips equal the
   // injected ones up to one sign, the exhaustive mode the sign pattern
   // relative to block 0, and the full-code-space mode reports zero.
-  function void mode_combination(sbk_job job, sbk_signal signal, int bin);
+  function void mode_combination(sbk_job job, sbk_signal signal, int bin, longint signal_base = 0);
     real    phase;
     longint tier;
     int     n_data;
@@ -54,7 +54,7 @@
     int     truth[K_MAX];
 
     if (job.cfg.mode == MODE_DUAL || job.cfg.mode == MODE_PILOT) return;
-    env.truth_of(job, signal, 0, bin, phase, tier);
+    env.truth_of(job, signal, signal_base, bin, phase, tier);
     n_data   = signal.data_code.secondary_length();
     k_blocks = int'(job.cfg.k);
     for (int b = 0; b < k_blocks; b++) begin

@@ -176,6 +176,10 @@ $(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,netlist_job,ax,netlist_job,63,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,netlist_job,rx,netlist_job,64,SBK_LAYOUT_SIZE))
 
+# Pilot, data, noise and dual jobs on the highest code set
+$(eval $(call top_test,last_code_set,ax,last_code_set,171,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,last_code_set,rx,last_code_set,172,SBK_LAYOUT_SIZE))
+
 # Window writes and full-code-space headers held behind the previous bin
 $(eval $(call top_test,interlock_window,ax,interlock_window,131,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,interlock_full_space,ax,interlock_full_space,132,SBK_LAYOUT_SIZE))
