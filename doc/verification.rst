@@ -443,6 +443,8 @@ software reads it from its result ring.
      - top_ax_submit_refusals, top_rx_submit_refusals, top_ax_snapshot_length, top_rx_source_reserved
    * - Code set and slot kept while a queued job names them
      - top_ax_rewrite_while_queued, top_rx_rewrite_while_queued
+   * - Code set 15 named as a pilot, data, noise and dual set, every code-store access within its depth
+     - top_ax_last_code_set, top_rx_last_code_set
    * - Joined 22 ms capture and a job on it
      - top_rx_joined_capture, top_rx_full_space_joined
    * - Full-code-space bins of 20 blocks, both builds
