@@ -448,6 +448,13 @@ $(foreach l,$(LAYOUTS),$(if $($(l).utilization),\
   $(eval pnr-flow-$(l): export CORE_UTILIZATION = $($(l).utilization))))
 $(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export MACRO_PLACE_HALO = 4 4))
 
+# The 40 RAMs of the plane buffer take their address and write data
+# straight from the inputs, so about 2,900 macro pins need hold delay, more
+# than the flow's repair adds under its cap of buffers.
+comb-planes.hold_buffers     := 50
+$(foreach l,$(LAYOUTS),$(if $($(l).hold_buffers),\
+  $(eval pnr-flow-$(l): export SBK_HOLD_BUFFERS = $($(l).hold_buffers))))
+
 layout_files      = $(or $($(1).files),rtl/sbk_ax.f)
 layout_resets     = $(or $($(1).resets),rst_n)
 layout_defines    = SBK_LAYOUT_SIZE $($(1).defines)

@@ -73,3 +73,9 @@ export SETUP_SLACK_MARGIN     = 0
 
 export POST_MACRO_PLACE_TCL   = $(dir $(DESIGN_CONFIG))macro_grid.tcl
 export POST_FINAL_REPORT_TCL  = $(dir $(DESIGN_CONFIG))corners.tcl
+
+# A layout that sets SBK_HOLD_BUFFERS repairs hold once more after the
+# clock tree, with that cap on added buffers in percent.
+ifneq ($(SBK_HOLD_BUFFERS),)
+export POST_CTS_TCL           = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+endif
