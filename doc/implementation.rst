@@ -471,8 +471,8 @@ netlists.
 --------
 
 The builds are laid out at the layout size (``SBK_LAYOUT_SIZE``, N =
-4,096, windows of up to 256 phases) unit by unit, because each build is
-780,000 to 800,000 cells at that size. A unit is synthesized alone, with its
+4,096, windows of up to 256 phases) unit by unit, because each build has
+more than 800,000 cells at that size. A unit is synthesized alone, with its
 interface ports flattened into one port per modport member (such as
 ``results.valid``), its parameters as in the build and every register
 kept in its own polarity. The netlist is then placed and routed by the
@@ -490,10 +490,10 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
    ========= ======== ===================================================
    Unit      Cells    Laid out as
    ========= ======== ===================================================
-   u_fft     155,938  Each of its modules alone, at the layout size,
+   u_fft     165,367  Each of its modules alone, at the layout size,
                       and the whole unit at N = 16 (``fft``)
-   u_xmul    60,226   Each of its seven parts alone, at the layout size
-   u_comb    443,368  Each of its eight parts, its two stages with their
+   u_xmul    64,167   Each of its seven parts alone, at the layout size
+   u_comb    460,579  Each of its eight parts, its two stages with their
                       lanes and slots as blocks (stage 2 not routed), and
                       one instance of each lane and slot module
    ========= ======== ===================================================
@@ -691,6 +691,12 @@ pins) at 11 %, ``comb-stage1-rest`` (13,629 pins) at 20 % and
 ``comb-stage2-rest`` (12,973 pins) at 30 % utilization. The Makefile sets
 these per layout.
 
+The 40 RAMs of ``comb-planes`` take their address and write data straight
+from the inputs, so that layout repairs hold a second time after the clock
+tree (``POST_CTS_TCL``, ``pnr/hold_repair.tcl``), with a cap of 50 % added
+buffers where the flow's own repair stops at 20 %. The Makefile sets the
+cap per layout (``SBK_HOLD_BUFFERS``).
+
 Every macro is moved after macro placement, by less than half a track
 pitch, so that its M4 pins are centred on M4 tracks and lie midway
 between two M5 tracks. The router reaches such a pin along M4 from
@@ -741,36 +747,21 @@ fault or negative slack. The files of each unit are written under
 5.3 Results
 -----------
 
-The figures below were measured by ``make pnr`` (``pnr-UNIT``, then
-``pnr-report-UNIT``) at the layout size, with ``fft`` at 16 points. The
-first eight rows come from an earlier run, which was not repeated for the
-fourteen layouts below them because their RTL is unchanged. Cells are
-those of the routed netlist without tap and fill cells, macros excluded,
-and the synthesized count is that of ``pnr-synth-UNIT``. Area is that of
-the cells and macros, and slacks are the worst register, port and
-crossing paths after extraction. The first eight layouts took 12 to 21
-minutes each on four threads of a loaded eight-core machine. The other
-fourteen ran on two threads each (``PNR_CORES=2``), up to eight at a
-time, and took 12 to 31 minutes each. The two lane layouts of stage 2
-ran later on two threads each and took about one minute each. The rows of
-``xmul-feed``, ``comb-full`` and ``comb-square`` were measured again after
-the spectrum product was split over one more stage and the squaring lanes
-were sliced in 4-bit pieces, with synthesis aiming at 85 % of the period
-(section 3). Those three layouts took about three minutes each, three at
-a time on a lightly loaded machine. The 24 FFT layouts at N = 4,096
-(``fft-stage0`` to ``fft-frames``) were synthesized at the aim of 85 %
-and laid out one or two at a time on two threads each, on a machine
-loaded well past its eight cores, and took one to three minutes each.
-The row of ``fft`` was measured again in the same way after its frame
-table, input control and output queue became a module of their own.
-The other rows were synthesized with the earlier aim of 90 %. The last
-four rows, the lane and slot blocks of
-the combiner and its first stage, were laid out on this revision by
-``make pnr-comb-acc-lane`` and the like, on two threads each, two at a
-time on a loaded machine. A block took two to three minutes and its
-abstract about as long again. Every layout of section 5.1 but
-``comb-stage2-rest`` has been laid out, so both builds are covered but for
-that part.
+The figures below were measured on the RTL and constraints of this
+revision by ``make pnr-UNIT``, then ``pnr-report-UNIT``, at the layout
+size, with ``fft`` at 16 points. Every layout in the table was run on this
+revision, because synthesis times the reset inputs (section 2.2), which
+changes the netlist of a unit with a reset even where its RTL is the same.
+Cells are those of the routed netlist without tap and fill cells, macros
+excluded, and the synthesized count is that of ``pnr-synth-UNIT``. Area is
+that of the cells and macros, and slacks are the worst register, port and
+crossing paths after extraction. Each layout ran on two threads
+(``PNR_CORES=2``), two at a time on the eight-core machine beside other
+work, at a load of 15 to 23. A layout took one to four minutes with its
+synthesis, and ``comb-stage1-rest`` four and a half. ``comb-stage2-rest``
+was not run again, because its earlier attempts did not route (below).
+Every layout of section 5.1 but ``comb-stage2-rest`` has been laid out, so
+both builds are covered but for that part.
 
 .. table:: Layouts at the layout size (``make pnr``)
 
@@ -778,90 +769,107 @@ that part.
    Layout           Synth.   Routed   Macros Area um2 WC     WC     BC     BC     Nets       DRC
                     cells    cells                    setup  hold   setup  hold   routed
    ================ ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
-   ax-ingest        5,099    6,771    4      1,996    +326.7 +43.7  +566.2 +17.1  all 7,314  0
-   wipe             34,052   37,399   0      5,641    +154.9 +41.5  +556.3 +13.4  all 40,868 0
-   peak             37,095   41,169   0      5,746    +232.9 +43.3  +728.1 +14.2  all 42,011 0
-   ax-sched         20,854   25,805   6      4,059    +210.9 +46.3  +483.3 +14.3  all 27,910 0
-   rx-sched         20,134   23,518   6      3,844    +235.0 +37.5  +501.2 +13.3  all 25,607 0
-   rx-ingest        7,663    10,771   56     21,881   +220.3 +49.4  +437.0 +17.0  all 14,520 0
-   rx-regs          32,335   40,404   4      6,629    +212.5 +43.8  +491.6 +12.1  all 41,727 0
-   ax-regs          32,987   41,893   0      5,359    +174.7 +42.5  +449.4 +24.1  all 43,078 0
-   fft              24,249   26,003   0      3,484    +278.0 +44.1  +501.8 +17.7  all 28,211 0
-   fft-stage0       6,239    7,239    9      4,157    +341.8 +45.0  +761.7 +14.5  all 7,816  0
-   fft-stage1       6,180    6,983    5      2,724    +321.2 +33.8  +750.5 +24.6  all 7,595  0
-   fft-stage2       6,182    7,074    5      2,741    +339.8 +39.4  +755.9 +16.1  all 7,674  0
-   fft-stage3       6,247    7,166    5      2,736    +342.9 +40.9  +759.8 +16.0  all 7,772  0
-   fft-stage4       6,164    6,951    5      2,715    +330.6 +50.2  +747.8 +17.9  all 7,554  0
-   fft-stage5       10,120   10,956   0      1,471    +207.2 +48.9  +694.5 +22.5  all 11,223 0
-   fft-stage6       6,520    7,014    0      910      +242.9 +48.6  +709.6 +21.9  all 7,272  0
-   fft-stage7       4,604    4,996    0      629      +240.8 +44.6  +703.1 +24.0  all 5,287  0
-   fft-stage8       3,714    4,082    0      496      +273.1 +48.0  +715.1 +24.9  all 4,392  0
-   fft-stage9       3,205    3,549    0      420      +240.1 +42.0  +708.8 +32.9  all 3,846  0
+   ax-ingest        5,252    7,195    4      2,043    +379.6 +44.3  +530.5 +15.1  all 7,748  0
+   wipe             34,378   37,775   0      5,694    +165.9 +41.1  +415.6 +14.3  all 41,205 0
+   peak             36,264   40,272   0      5,808    +258.9 +52.9  +738.4 +16.6  all 41,187 0
+   ax-sched         21,074   25,623   6      4,102    +257.4 +44.6  +460.0 +14.7  all 27,751 0
+   rx-sched         20,586   24,041   6      3,924    +274.5 +44.1  +480.8 +15.1  all 26,152 0
+   rx-ingest        7,863    10,743   56     21,965   +63.7  +48.5  +382.0 +16.5  all 14,495 0
+   rx-regs          32,248   40,591   4      6,670    +210.4 +45.2  +478.6 +12.9  all 41,912 0
+   ax-regs          32,843   42,383   0      5,422    +246.3 +53.9  +479.7 +20.0  all 43,552 0
+   fft              24,481   26,196   0      3,490    +294.3 +39.9  +529.3 +16.7  all 28,384 0
+   fft-stage0       6,241    7,231    9      4,150    +316.9 +45.4  +744.9 +11.7  all 7,807  0
+   fft-stage1       6,232    7,011    5      2,732    +331.4 +50.9  +748.8 +17.3  all 7,607  0
+   fft-stage2       6,202    7,326    5      2,748    +305.1 +37.5  +745.6 +25.3  all 7,936  0
+   fft-stage3       6,172    7,095    5      2,722    +357.2 +38.7  +764.6 +25.6  all 7,713  0
+   fft-stage4       6,198    7,332    5      2,748    +314.2 +44.1  +743.0 +13.9  all 7,926  0
+   fft-stage5       10,126   10,867   0      1,465    +253.2 +42.9  +712.9 +23.9  all 11,136 0
+   fft-stage6       6,444    6,947    0      905      +256.9 +47.8  +713.5 +23.3  all 7,234  0
+   fft-stage7       4,627    5,027    0      630      +253.0 +52.7  +712.3 +23.9  all 5,310  0
+   fft-stage8       3,661    4,025    0      492      +249.7 +46.2  +710.9 +24.6  all 4,323  0
+   fft-stage9       3,253    3,598    0      424      +240.0 +46.5  +704.9 +25.4  all 3,875  0
    fft-stage10      1,578    1,899    0      211      +262.0 +46.4  +713.7 +26.7  all 2,118  0
    fft-stage11      1,576    1,900    0      210      +253.3 +46.9  +703.4 +33.3  all 2,113  0
-   fft-rotate0      1,152    1,487    0      166      +335.7 +30.4  +753.0 +31.8  all 1,646  0
-   fft-rotate2      1,122    1,459    0      165      +369.4 +31.2  +770.1 +31.4  all 1,618  0
-   fft-rotate4      1,119    1,461    0      164      +375.6 +35.2  +771.6 +31.5  all 1,620  0
-   fft-rotate6      1,098    1,442    0      162      +357.3 +30.9  +763.7 +31.1  all 1,601  0
-   fft-rotate8      1,101    1,440    0      160      +372.0 +33.5  +771.7 +31.3  all 1,599  0
-   fft-rotate10     582      908      0      108      +362.7 +27.9  +763.3 +31.2  all 1,067  0
-   fft-twiddle1     23,208   24,901   0      3,228    +305.1 +49.0  +785.9 +26.0  all 27,740 0
-   fft-twiddle3     20,622   22,156   0      2,956    +283.5 +34.2  +835.1 +25.9  all 25,139 0
-   fft-twiddle5     19,722   21,141   0      2,860    +281.4 +39.7  +841.3 +24.5  all 24,024 0
-   fft-twiddle7     18,928   20,427   0      2,753    +286.4 +39.8  +872.4 +26.9  all 23,210 0
-   fft-twiddle9     11,861   12,929   0      1,720    +296.0 +43.9  +895.8 +26.0  all 14,593 0
-   fft-frames       2,810    3,718    0      489      +479.3 +22.0  +555.0 +24.2  all 4,085  0
-   xmul-feed        35,225   39,815   0      5,650    +263.8 +42.8  +469.9 +14.0  all 43,685 0
-   xmul-spectrum    11,588   21,290   80     31,266   +48.7  +34.4  +656.6 +15.8  all 24,033 0
-   xmul-code        11,195   16,039   20     9,186    +527.7 +56.6  +580.5 +31.3  all 16,767 0
-   xmul-sequencer   5,078    7,052    0      871      +266.5 +23.8  +460.6 +24.1  all 7,646  0
-   xmul-queue       2,022    2,220    0      309      +611.5 +40.1  +872.9 +32.1  all 2,314  0
-   xmul-window      1,606    2,068    0      248      +211.5 +30.4  +425.1 +30.7  all 2,403  0
-   xmul-interlock   1,606    1,832    0      231      +262.0 +31.4  +452.4 +26.5  all 1,999  0
-   comb-control     26,735   34,436   0      4,380    +224.3 +40.6  +430.6 +23.9  all 35,188 0
-   comb-full        23,450   27,041   0      3,818    +325.1 +41.6  +480.8 +14.1  all 29,930 0
-   comb-operands    12,976   15,627   0      1,889    +217.7 +48.7  +700.9 +16.7  all 20,247 0
-   comb-order       11,554   11,962   0      1,700    +625.1 +50.7  +880.1 +16.8  all 11,990 0
-   comb-noise       4,436    4,760    0      687      +231.8 +38.6  +857.4 +15.7  all 5,409  0
-   comb-planes      3,908    14,172   40     16,042   +470.8 +61.6  +807.8 +26.7  all 17,790 0
+   fft-rotate0      1,116    1,454    0      164      +388.2 +42.3  +774.5 +31.4  all 1,613  0
+   fft-rotate2      1,116    1,457    0      164      +380.6 +28.9  +772.7 +28.2  all 1,616  0
+   fft-rotate4      1,097    1,438    0      163      +314.3 +54.2  +742.7 +21.8  all 1,597  0
+   fft-rotate6      1,087    1,424    0      161      +312.0 +54.3  +740.2 +21.3  all 1,583  0
+   fft-rotate8      1,088    1,426    0      160      +332.7 +49.3  +751.1 +22.2  all 1,585  0
+   fft-rotate10     586      917      0      109      +370.3 +58.6  +769.2 +19.9  all 1,076  0
+   fft-twiddle1     23,229   24,924   0      3,227    +314.3 +65.4  +799.5 +24.9  all 27,770 0
+   fft-twiddle3     20,769   22,322   0      2,983    +288.3 +58.1  +826.7 +22.9  all 25,160 0
+   fft-twiddle5     19,732   21,035   0      2,851    +286.8 +42.6  +873.2 +25.8  all 23,937 0
+   fft-twiddle7     18,786   20,212   0      2,753    +284.6 +51.9  +855.3 +26.2  all 22,985 0
+   fft-twiddle9     11,806   12,858   0      1,721    +305.2 +46.2  +843.1 +25.3  all 14,520 0
+   fft-frames       2,920    3,804    0      491      +497.1 +19.9  +564.0 +23.7  all 4,171  0
+   xmul-feed        35,235   40,262   0      5,693    +252.3 +37.3  +451.9 +13.0  all 44,161 0
+   xmul-spectrum    11,515   20,772   80     31,226   +78.3  +40.7  +671.8 +16.3  all 23,515 0
+   xmul-code        11,194   15,072   20     9,099    +474.9 +67.5  +583.4 +28.8  all 15,800 0
+   xmul-sequencer   5,055    7,036    0      875      +331.7 +27.4  +482.0 +23.0  all 7,632  0
+   xmul-queue       2,027    2,251    0      311      +586.5 +40.1  +860.0 +32.0  all 2,345  0
+   xmul-window      1,634    2,089    0      251      +266.0 +29.8  +452.7 +30.7  all 2,423  0
+   xmul-interlock   1,616    1,856    0      232      +292.3 +39.9  +468.0 +24.9  all 2,023  0
+   comb-control     26,821   34,744   0      4,420    +204.3 +54.7  +424.4 +23.2  all 35,495 0
+   comb-full        23,496   26,945   0      3,811    +291.2 +41.4  +465.3 +13.7  all 29,834 0
+   comb-operands    13,586   16,068   0      1,931    +267.5 +50.6  +726.0 +18.6  all 20,593 0
+   comb-order       11,553   11,990   0      1,701    +610.0 +45.7  +868.1 +20.1  all 12,018 0
+   comb-noise       4,450    4,811    0      694      +338.9 +36.6  +858.5 +14.9  all 5,452  0
+   comb-planes      3,904    14,776   40     16,095   +279.7 +55.5  +715.5 +33.6  all 18,394 0
    comb-square      2,574    2,792    0      427      +252.4 +37.3  +708.7 +15.6  all 3,394  0
-   comb-float       464      570      0      75       +321.7 +38.8  +743.2 +13.2  all 632    0
+   comb-float       461      574      0      76       +332.0 +36.8  +751.3 +13.3  all 633    0
    comb-acc-lane    1,475    1,749    0      229      +299.8 +66.3  +721.1 +25.5  all 1,917  0
    comb-slot        1,494    2,020    0      250      +308.4 +46.6  +729.0 +16.0  all 2,570  0
    comb-trial-lane  4,139    4,944    0      697      +282.0 +33.6  +722.9 +15.6  all 6,221  0
-   comb-stage1-rest 8,110    44,055   64     43,256   -55.1  +47.4  +353.7 +22.3  all 57,614 0
+   comb-stage1-rest 8,005    45,037   64     43,291   -25.4  +52.8  +341.3 +27.3  all 58,597 0
    ================ ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
 
 Slacks are in picoseconds. No layout has an antenna fault. The hold slack
 at the fast corner (BC) is the smallest figure of every unit but
-``comb-stage1-rest``, at 12 to 26 ps beyond the 10 ps hold uncertainty
-of the clock. The slacks of
+``xmul-window``, ``fft-frames`` and ``comb-stage1-rest``, at 12 to 34 ps
+beyond the 10 ps hold uncertainty of the clock. The slacks of
 ``rx-ingest`` are the worst over its three path groups (``core_clk``,
-``fe_clk`` and the maximum delay between the clocks, which has 1,361 ps
-to spare at WC). Four layouts grow past 40,000 cells in layout
-(``peak``, ``rx-regs``, ``ax-regs`` and ``comb-stage1-rest``) through
-buffers and repair, from fewer than 40,000 in synthesis. Apart from the
-combiner stages, the smallest setup slack is that of ``xmul-spectrum`` at
-WC, +48.7 ps, on a path from the input ``wr_data`` to a register of the
-magnitude pipeline. Of the FFT layouts at N = 4,096, the smallest setup
-slack is +207.2 ps (``fft-stage5`` at WC) and the smallest hold slack
-+14.5 ps (``fft-stage0`` at BC).
+``fe_clk`` and the maximum delay between the clocks, which has 1,349.5 ps
+to spare at WC). Five layouts grow past 40,000 cells in layout
+(``peak``, ``rx-regs``, ``ax-regs``, ``xmul-feed`` and
+``comb-stage1-rest``) through buffers and repair, from fewer than 40,000
+in synthesis. Of the FFT layouts at N = 4,096, the smallest setup slack is
++240.0 ps (``fft-stage9`` at WC) and the smallest hold slack +11.7 ps
+(``fft-stage0`` at BC).
 
-``comb-stage1-rest`` misses the clock at WC by 55.1 ps, on a path from
+Apart from the combiner stages, the smallest setup slack is that of
+``rx-ingest`` at WC, +63.7 ps, on a path from the input ``kill.tag`` to
+the count ``remaining`` of the slot read-out (``u_read``). On the previous
+revision, whose synthesis excepted the resets, the same target gave
++232.3 ps. With the resets timed, the layout estimate of synthesis holds
+the path from ``fe_rst_n`` into the first stage of the synchronizer
+``u_fifo.u_read_to_fe`` to the crossing limit of one core period and
+misses it by 1,972 ps, so synthesis aims at a longer clock for the whole
+unit. The routed layout meets that path.
+
+``comb-planes`` takes the address and write data of its 40 RAMs straight
+from its inputs, so about 2,900 macro pins need hold delay. In a first run
+on this revision the hold repair stopped at its cap of buffers after the
+clock tree and again after global routing, and 39 such pins missed hold by
+up to 23.8 ps at WC and 20.7 ps at BC. The layout therefore repairs hold a
+second time after the clock tree (``pnr/hold_repair.tcl``) with a cap of
+50 % added buffers, and the row above is that of the second run.
+
+``comb-stage1-rest`` misses the clock at WC by 25.4 ps, on a path from
 the input ``op_token`` through the plane selection to the operand
-register ``pilot_op``, which carries 14 delay cells of hold repair.
+register ``pilot_op``, which carries 8 delay cells of hold repair.
 The stage places its 64 lane blocks on a die of 452 um, and its clock
-tree reaches the registers after 414 to 515 ps. Its inputs, timed against
-the ideal clock like those of every layout, therefore missed hold at BC
-by up to 384 ps before repair, and the 15,310 delay cells that mended
-hold cost setup at WC. These cells take the routed stage to 44,055 cells
-from 8,110 in synthesis. A second attempt timed the ports against a
+reaches ``pilot_op`` after 397 ps at WC. Its inputs, timed against the
+ideal clock like those of every layout, therefore missed hold at BC by up
+to 355 ps before repair, and the 16,960 delay cells that mended hold cost
+setup at WC. These cells take the routed stage to 45,037 cells from 8,005
+in synthesis. An attempt on an earlier revision timed the ports against a
 virtual clock that followed the tree, at 30 % utilization. It did not
 route: repair after global routing added 139,000 buffers, and global
 routing was left with an overflow. The miss is listed among the known
 issues of the README.
 
-``comb-stage2-rest`` has not been routed. It places 64 trial-lane and 16
+``comb-stage2-rest`` has not been routed, and its attempts below were made
+on earlier revisions. It places 64 trial-lane and 16
 slot blocks, and its clock tree reached the registers after 419 to 731
 ps, with 313 ps of skew. In the attempt that timed its ports against a
 virtual clock following the tree, at 40 % utilization on a die of 560
@@ -896,58 +904,58 @@ within its budget of 3,000 s fails. The results are listed below.
    ================ ============ ============ =====================================
    Layout           Result       Proof time   An x of the RTL
    ================ ============ ============ =====================================
-   ax-ingest        Equivalent   27 s         Any value (constant x in the RTL)
-   wipe             Equivalent   222 s        Any value (constant x in the RTL)
-   peak             Equivalent   308 s        Must agree (none found)
-   ax-sched         Equivalent   166 s        Any value (constant x in the RTL)
-   rx-sched         Equivalent   195 s        Any value (constant x in the RTL)
-   rx-ingest        Equivalent   28 s         Any value (constant x in the RTL)
-   rx-regs          Equivalent   195 s        Any value (constant x in the RTL)
-   ax-regs          Equivalent   140 s        Any value (constant x in the RTL)
-   fft              Equivalent   38 s         Any value (constant x in the RTL)
-   fft-stage0       Equivalent   7 s          Any value (constant x in the RTL)
-   fft-stage1       Equivalent   11 s         Any value (constant x in the RTL)
-   fft-stage2       Equivalent   8 s          Any value (constant x in the RTL)
-   fft-stage3       Equivalent   7 s          Any value (constant x in the RTL)
-   fft-stage4       Equivalent   8 s          Any value (constant x in the RTL)
-   fft-stage5       Equivalent   7 s          Any value (constant x in the RTL)
-   fft-stage6       Equivalent   7 s          Any value (constant x in the RTL)
-   fft-stage7       Equivalent   6 s          Any value (constant x in the RTL)
-   fft-stage8       Equivalent   6 s          Any value (constant x in the RTL)
-   fft-stage9       Equivalent   5 s          Any value (constant x in the RTL)
-   fft-stage10      Equivalent   6 s          Must agree (none found)
-   fft-stage11      Equivalent   4 s          Must agree (none found)
-   fft-rotate0      Equivalent   4 s          Must agree (none found)
-   fft-rotate2      Equivalent   4 s          Must agree (none found)
-   fft-rotate4      Equivalent   4 s          Must agree (none found)
-   fft-rotate6      Equivalent   4 s          Must agree (none found)
-   fft-rotate8      Equivalent   4 s          Must agree (none found)
-   fft-rotate10     Equivalent   3 s          Must agree (none found)
-   fft-twiddle1     Equivalent   50 s         Any value (constant x in the RTL)
-   fft-twiddle3     Equivalent   51 s         Any value (constant x in the RTL)
-   fft-twiddle5     Equivalent   53 s         Any value (constant x in the RTL)
-   fft-twiddle7     Equivalent   47 s         Any value (constant x in the RTL)
-   fft-twiddle9     Equivalent   33 s         Any value (constant x in the RTL)
-   fft-frames       Equivalent   6 s          Any value (constant x in the RTL)
-   xmul-feed        Equivalent   60 s         Any value (constant x in the RTL)
-   xmul-spectrum    Equivalent   107 s        Must agree (none found)
-   xmul-code        Equivalent   258 s        Any value (constant x in the RTL)
-   xmul-sequencer   Equivalent   47 s         Any value (constant x in the RTL)
-   xmul-queue       Equivalent   14 s         Any value (constant x in the RTL)
-   xmul-window      Equivalent   11 s         Must agree (none found)
-   xmul-interlock   Equivalent   10 s         Any value (constant x in the RTL)
-   comb-control     Equivalent   69 s         Any value (constant x in the RTL)
-   comb-full        Equivalent   21 s         Must agree (none found)
-   comb-operands    Equivalent   24 s         Must agree (none found)
-   comb-order       Equivalent   50 s         Must agree (none found)
-   comb-noise       Equivalent   17 s         Must agree (none found)
-   comb-planes      Equivalent   9 s          Must agree (none found)
-   comb-square      Equivalent   4 s          Must agree (none found)
-   comb-float       Equivalent   6 s          Must agree (none found)
-   comb-acc-lane    Equivalent   14 s         Must agree (none found)
-   comb-slot        Equivalent   13 s         Must agree (none found)
-   comb-trial-lane  Equivalent   24 s         Must agree (none found)
-   comb-stage1-rest Equivalent   9 s          Must agree (none found)
+   ax-ingest        Equivalent   2 s          Any value (constant x in the RTL)
+   wipe             Equivalent   26 s         Any value (constant x in the RTL)
+   peak             Equivalent   49 s         Must agree (none found)
+   ax-sched         Equivalent   12 s         Any value (constant x in the RTL)
+   rx-sched         Equivalent   9 s          Any value (constant x in the RTL)
+   rx-ingest        Equivalent   6 s          Any value (constant x in the RTL)
+   rx-regs          Equivalent   16 s         Any value (constant x in the RTL)
+   ax-regs          Equivalent   16 s         Any value (constant x in the RTL)
+   fft              Equivalent   27 s         Any value (constant x in the RTL)
+   fft-stage0       Equivalent   4 s          Any value (constant x in the RTL)
+   fft-stage1       Equivalent   2 s          Any value (constant x in the RTL)
+   fft-stage2       Equivalent   2 s          Any value (constant x in the RTL)
+   fft-stage3       Equivalent   3 s          Any value (constant x in the RTL)
+   fft-stage4       Equivalent   3 s          Any value (constant x in the RTL)
+   fft-stage5       Equivalent   2 s          Any value (constant x in the RTL)
+   fft-stage6       Equivalent   2 s          Any value (constant x in the RTL)
+   fft-stage7       Equivalent   2 s          Any value (constant x in the RTL)
+   fft-stage8       Equivalent   3 s          Any value (constant x in the RTL)
+   fft-stage9       Equivalent   2 s          Any value (constant x in the RTL)
+   fft-stage10      Equivalent   2 s          Must agree (none found)
+   fft-stage11      Equivalent   2 s          Must agree (none found)
+   fft-rotate0      Equivalent   2 s          Must agree (none found)
+   fft-rotate2      Equivalent   1 s          Must agree (none found)
+   fft-rotate4      Equivalent   2 s          Must agree (none found)
+   fft-rotate6      Equivalent   1 s          Must agree (none found)
+   fft-rotate8      Equivalent   1 s          Must agree (none found)
+   fft-rotate10     Equivalent   1 s          Must agree (none found)
+   fft-twiddle1     Equivalent   14 s         Any value (constant x in the RTL)
+   fft-twiddle3     Equivalent   13 s         Any value (constant x in the RTL)
+   fft-twiddle5     Equivalent   14 s         Any value (constant x in the RTL)
+   fft-twiddle7     Equivalent   13 s         Any value (constant x in the RTL)
+   fft-twiddle9     Equivalent   11 s         Any value (constant x in the RTL)
+   fft-frames       Equivalent   2 s          Any value (constant x in the RTL)
+   xmul-feed        Equivalent   70 s         Any value (constant x in the RTL)
+   xmul-spectrum    Equivalent   5 s          Must agree (none found)
+   xmul-code        Equivalent   5 s          Any value (constant x in the RTL)
+   xmul-sequencer   Equivalent   6 s          Any value (constant x in the RTL)
+   xmul-queue       Equivalent   2 s          Any value (constant x in the RTL)
+   xmul-window      Equivalent   2 s          Must agree (none found)
+   xmul-interlock   Equivalent   2 s          Any value (constant x in the RTL)
+   comb-control     Equivalent   12 s         Any value (constant x in the RTL)
+   comb-full        Equivalent   16 s         Must agree (none found)
+   comb-operands    Equivalent   11 s         Must agree (none found)
+   comb-order       Equivalent   4 s          Must agree (none found)
+   comb-noise       Equivalent   3 s          Must agree (none found)
+   comb-planes      Equivalent   2 s          Must agree (none found)
+   comb-square      Equivalent   3 s          Must agree (none found)
+   comb-float       Equivalent   1 s          Must agree (none found)
+   comb-acc-lane    Equivalent   1 s          Must agree (none found)
+   comb-slot        Equivalent   2 s          Must agree (none found)
+   comb-trial-lane  Equivalent   7 s          Must agree (none found)
+   comb-stage1-rest Equivalent   5 s          Must agree (none found)
    ================ ============ ============ =====================================
 
 Where the reference holds an x, the check lets the netlist take any value
@@ -960,11 +968,12 @@ against the 16-point RTL, and ``comb-square`` with one OR gate changed to
 an AND gate. It also fails on two copies of the routed ``fft-stage0``,
 one with an AND gate changed to an OR gate and one with two read data
 outputs of a fakeram macro swapped, so the macros compared at their pins
-are checked as well.
+are checked as well. These altered copies were checked on earlier
+revisions.
 
-The proofs of the sixteen later layouts and of the FFT layouts at N =
-4,096 ran on a machine loaded well past its eight cores, so their times
-are wall times under that load.
+Every proof in the table ran on this revision, after its layout, beside
+other work on the eight-core machine. A proof time is the wall time of
+``make pnr-eq-UNIT``, the writing of the reference included.
 
 5.5 Parts Not Laid Out
 ----------------------
@@ -986,7 +995,7 @@ layout.
 ----------------------
 
 ``make pnr-sim`` runs the top-level testbench on the netlists of
-``pnr-synth-top-ax`` and ``pnr-synth-top-rx`` (794,066 and 792,398 cells),
+``pnr-synth-top-ax`` and ``pnr-synth-top-rx`` (818,386 and 841,544 cells),
 with the ASAP7 cell models without timing and the project's macro models.
 Each netlist gets a reset test from X in four states and one short job to
 its record, which is compared with the model. The tests, the checks on the
