@@ -1642,39 +1642,40 @@ time of the run.
 -----------
 
 The results below were measured with seed 65 on the netlists of this
-revision, on the 8-core machine under a load of 40 to 70 from other work,
-so the processor time is given beside the wall time.
+revision by ``make -j2 SYN_THREADS=2 pnr-netlist``, which synthesized both
+builds in 2.6 minutes and ran the four tests two at a time, on the 8-core
+machine under a load of 15 to 23 from other work. The whole target took
+1,951 s. A test's core cycles run from time zero to the end of the test.
 
 .. table:: Netlist test results
 
    ======================= ======== ========== ================ ===============
-   Target                  Mode     Result     Core cycles      Wall (CPU) s
+   Target                  Mode     Result     Core cycles      Wall s
    ======================= ======== ========== ================ ===============
-   ``pnr-sim-reset-ax``    Four     Pass       320              30
-   ``pnr-sim-reset-rx``    Four     Pass       590              23
-   ``pnr-sim-job-ax``      Four     Pass, the  14,150           487 (172)
+   ``pnr-sim-reset-ax``    Four     Pass       217              7
+   ``pnr-sim-reset-rx``    Four     Pass       490              8
+   ``pnr-sim-job-ax``      Four     Pass, the  14,152           70
                                     record
                                     equal to
                                     the model
-   ``pnr-sim-job-rx``      Compiled Pass, the  842,000          3,810 (3,090)
+   ``pnr-sim-job-rx``      Compiled Pass, the  842,094          1,791
                                     record
                                     equal to
                                     the model
    ======================= ======== ========== ================ ===============
-
-Both checks fail as they should on altered copies of the offload netlist.
-With two mantissa bits of the statistic swapped at the input of
-``u_peak``, the job's record differs from the model in four peak
-statistics. With the reset input of ``u_regs`` tied high, the checker
-reports PREADY, AWVALID and WVALID unknown in reset.
 
 In both job runs the injected phase, bin and combination were recovered.
-The receiver job was run with the build and run commands of
-``pnr-sim-job-rx`` by hand, in another folder. Its time is that of the
-build (458 s, 240 s of processor time) and of the run (3,352 s, 2,846 s).
+The receiver job's time is that of the build (56 s) and of the run (1,735
+s, of which about 1,680 s of processor time).
 
-A four-state run of the offload netlist simulates about 90 core cycles per
-second of processor time, and a compiled run of the receiver netlist about
-300. The receiver job therefore takes more than three times the aim of about
-15 minutes a build even on an idle machine, and a four-state run of it
-would take about two and a half hours of processor time.
+Both checks fail as they should on altered copies of the offload netlist,
+which were run on an earlier revision. With two mantissa bits of the
+statistic swapped at the input of ``u_peak``, the job's record differs
+from the model in four peak statistics. With the reset input of ``u_regs``
+tied high, the checker reports PREADY, AWVALID and WVALID unknown in reset.
+
+A four-state run of the offload netlist simulated about 200 core cycles
+per second of wall time, and the compiled run of the receiver netlist
+about 500 per second of processor time. The receiver job therefore takes
+about twice the aim of 15 minutes a build, and a four-state run of it
+would take more than an hour at the offload rate.
