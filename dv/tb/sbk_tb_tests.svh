@@ -147,6 +147,8 @@ class sbk_test_runner;
       "counter_clear":   test_counter_clear();
       "kill_offsets":    test_kill_offsets();
       "kill_own_context": test_kill_own_context();
+      "abort_pair_start": test_abort_pair_start();
+      "kill_before_start": test_kill_before_start();
       "false_alarm":     test_false_alarm();
       "boundary_idle_one": test_boundary_idle(1);
       "boundary_idle_four": test_boundary_idle(4);
@@ -1739,6 +1741,7 @@ class sbk_test_runner;
 `include "sbk_tb_tests_review.svh"
 `include "sbk_tb_tests_turn.svh"
 `include "sbk_tb_tests_kill.svh"
+`include "sbk_tb_tests_hang.svh"
 `include "sbk_tb_tests_prio.svh"
 
   // ===========================================================================

@@ -148,6 +148,14 @@ $(eval $(call top_test,kill_offsets_wide,ax,kill_offsets,95,SBK_LAYOUT_SIZE,+SBK
 $(eval $(call top_test,kill_offsets_far,ax,kill_offsets,96,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=120 +SBK_KILL_LAST=200 +SBK_KILL_STEP=16))
 $(eval $(call top_test,kill_own_context,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=3 +SBK_KILL_STEP=3))
 
+# Aborts of two contexts as a third context's job starts, and kills of one
+# context with another context's job submitted from 200 cycles before to
+# 1,200 after, every cycle from 40 before to 60 after
+$(eval $(call top_test,abort_pair_start,ax,abort_pair_start,171,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=400000))
+$(eval $(call top_test,kill_before_start,ax,kill_before_start,172,SBK_LAYOUT_SIZE,+SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=6000000))
+$(eval $(call top_test,timeout_before_start,ax,kill_before_start,173,SBK_LAYOUT_SIZE,+SBK_KILL_KIND=timeout +SBK_START_STEP=32 +SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=5000000))
+$(eval $(call top_test,axi_error_before_start,ax,kill_before_start,174,SBK_LAYOUT_SIZE,+SBK_KILL_KIND=axi_error +SBK_START_STEP=32 +SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=5000000))
+
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
@@ -219,6 +227,10 @@ $(eval $(call top_test,kill_offsets_sweep_7,ax,kill_offsets,108,SBK_LAYOUT_SIZE,
 # Priority arrivals at every cycle from 36 before to 4 after a discard in the
 # discarding context
 $(eval $(call top_test,kill_own_context_sweep,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=4))
+
+# Kills of one context with another context's job submitted at every cycle
+# from 200 before to 1,199 after, in four parts for each kind of kill
+$(foreach kind,abort timeout axi_error,$(foreach part,0 1 2 3,$(eval $(call top_test,$(kind)_before_start_sweep_$(part),ax,kill_before_start,18$(part),SBK_LAYOUT_SIZE,+SBK_KILL_KIND=$(kind) +SBK_START_FIRST=0 +SBK_START_LAST=-1 +SBK_FINE_FIRST=$(shell echo $$((350 * $(part) - 200))) +SBK_FINE_LAST=$(shell echo $$((350 * $(part) + 149))) +SBK_MAX_CYCLES=20000000))))
 
 # Idle cycles at job boundaries of 12-bin jobs over 208 slots, as measured
 # for the test plan

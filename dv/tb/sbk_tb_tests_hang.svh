@@ -1,0 +1,310 @@
+// =============================================================================
+// sbk_tb_tests_hang.svh : kills against another context's job start
+// =============================================================================
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  localparam int HANG_LIMIT = 60000;
+
+  // Every context at weight 1 with no priority, rings of 16 entries
+  task automatic flat_contexts();
+    env.software_setup(4);
+    for (int c = 0; c < CTX; c++) set_setup(c, 1, 1'b0);
+    load_l5();
+  endtask
+
+  // Fixed read timing and ring writes, so that runs repeat
+  function void fixed_axi_timing();
+    int latency;
+    if (!$value$plusargs("SBK_READ_LATENCY=%d", latency)) latency = 200;
+    env.axi.min_latency       = latency;
+    env.axi.max_latency       = latency;
+    env.axi.arready_percent   = 100;
+    env.axi.rgap_percent      = 0;
+    env.axi.awready_percent   = 100;
+    env.axi.wready_percent    = 100;
+    env.axi.bvalid_percent    = 100;
+    env.axi.max_write_latency = 1;
+  endfunction
+
+  // First read burst of a snapshot seen at the AXI port, or 0
+  longint unsigned first_read;
+
+  task automatic watch_first_read(bit [39:0] low, bit [39:0] high, longint unsigned limit);
+    longint unsigned began;
+    began      = sbk_hub::core_cycle;
+    first_read = 0;
+    while (first_read == 0 && sbk_hub::core_cycle - began < limit) begin
+      @(posedge env.sys.core_clk);
+      if (env.axi.vif.arvalid === 1'b1 && env.axi.vif.arready === 1'b1
+          && env.axi.vif.araddr >= low && env.axi.vif.araddr < high)
+        first_read = sbk_hub::core_cycle;
+    end
+  endtask
+
+  // First kill of a job from a cycle on, whole or from a bin on, or 0
+  function longint unsigned job_kill_cycle(int ctx, int job, longint unsigned from_cycle);
+    foreach (sbk_hub::kills[i])
+      if (sbk_hub::kills[i].cycle >= from_cycle && sbk_hub::kills[i].tag.ctx == 2'(ctx)
+          && sbk_hub::kills[i].tag.job == 8'(job))
+        return sbk_hub::kills[i].cycle;
+    return 0;
+  endfunction
+
+  // ABORT written in the next APB transfer, with no idle cycle
+  task automatic abort_now(int ctx, output longint unsigned setup);
+    bit [31:0] unused;
+    bit        error;
+    env.apb.transfer(1'b1, ctx_reg(ctx, CTX_ABORT), 32'($urandom), unused, error, 1'b1);
+    setup = env.apb.setup_cycle;
+    if (error) `SBK_ERROR(("%s: ABORT of ctx %0d refused with PSLVERR", name, ctx));
+  endtask
+
+  // Records of the given jobs, or a hang once no record comes within the
+  // limit. The stuck contexts are then aborted to free the engine.
+  task automatic wait_jobs_or_hang(sbk_job jobs[$], longint unsigned limit, output bit hung);
+    sbk_job          job;
+    int              ctx;
+    longint unsigned unused;
+
+    hung = 1'b0;
+    forever begin
+      bit open;
+      open = 1'b0;
+      foreach (jobs[j]) open |= !jobs[j].matched && jobs[j].record_cycle == 0;
+      if (!open || env.sb.outstanding() == 0) return;
+      env.rings.wait_any(limit, ctx);
+      if (ctx >= 0) begin
+        env.wait_record(job);
+        continue;
+      end
+      hung = 1'b1;
+      `SBK_ERROR(("%s: no record within %0d core cycles, %0d jobs outstanding", name, limit, env.sb.outstanding()));
+      foreach (jobs[j])
+        if (jobs[j].record_cycle == 0) begin
+          jobs[j].abort_or_flush = 1'b1;
+          jobs[j].end_status     = STATUS_ABORTED;
+          abort_context(jobs[j].ctx, unused);
+        end
+      env.wait_records(env.sb.outstanding());
+      return;
+    end
+  endtask
+
+  // ===========================================================================
+  // Two aborts as a third context's job starts
+  // ===========================================================================
+
+  // Context 0 holds a two-bin and a one-bin job and context 1 a two-bin job,
+  // all pilot mode at K = 1. Both contexts are aborted in consecutive APB
+  // transfers a few cycles after context 1's noise pass takes its slot, and
+  // a one-bin job is submitted to context 2 as soon as the third record has
+  // been written. Each round places the aborts one cycle later.
+  task automatic test_abort_pair_start();
+    sbk_job          jobs[$];
+    sbk_job          later;
+    int              first_delay;
+    int              last_delay;
+    int              gap;
+    longint unsigned noise_slot;
+    longint unsigned setup[2];
+    longint unsigned submitted;
+    longint unsigned unused;
+
+    if (!offload) $fatal(1, "abort_pair_start runs in the offload build");
+    if (!$value$plusargs("SBK_ABORT_FIRST=%d", first_delay)) first_delay = 0;
+    if (!$value$plusargs("SBK_ABORT_LAST=%d", last_delay)) last_delay = 7;
+    if (!$value$plusargs("SBK_SUBMIT_GAP=%d", gap)) gap = 7;
+    fixed_axi_timing();
+    flat_contexts();
+
+    for (int delay = first_delay; delay <= last_delay; delay++) begin
+      jobs.delete();
+      jobs.push_back(short_job($sformatf("pair_%0d_c0_0", delay), 0, 2, 1, 1'b1));
+      jobs.push_back(short_job($sformatf("pair_%0d_c0_1", delay), 0, 1, 1, 1'b1));
+      jobs.push_back(short_job($sformatf("pair_%0d_c1_0", delay), 1, 2, 1, 1'b1));
+      jobs[0].end_status = STATUS_ABORTED;
+      jobs[1].end_status = STATUS_FLUSHED;
+      jobs[2].end_status = STATUS_ABORTED;
+      later = short_job($sformatf("pair_%0d_c2", delay), 2, 1, 1, 1'b1);
+      foreach (jobs[j]) env.submit_job(jobs[j]);
+      env.write_descriptor(2, later.cfg);
+
+      // both aborts just after context 1's noise-pass slot
+      wait_first_slot(1, jobs[2].number, 400000, noise_slot);
+      wait_until(noise_slot + longint'(delay));
+      abort_now(0, setup[0]);
+      abort_now(1, setup[1]);
+
+      // context 2 right after the third record's ring write
+      while (ring_writes(0) < 2 * (delay - first_delay + 1) || ring_writes(1) < delay - first_delay + 1)
+        @(posedge env.sys.core_clk);
+      repeat (gap) @(posedge env.sys.core_clk);
+      submit_staged(later, submitted);
+      jobs.push_back(later);
+      $display("[%0t] abort_pair_start: noise slot of ctx 1 at %0d, ABORT setups at +%0d and +%0d, ctx 2 SUBMIT at +%0d",
+               $time, noise_slot, setup[0] - noise_slot, setup[1] - noise_slot, submitted - noise_slot);
+      show_timeline(jobs[0].submit_cycle, submitted);
+
+      // a hang stops here, at the watchdog
+      env.wait_records(4);
+      foreach (jobs[j]) begin
+        if (!jobs[j].matched)
+          `SBK_ERROR(("abort_pair_start: round %0d, record of %s differs from the model", delay, jobs[j].name));
+        if (jobs[j].got[0][19:16] != jobs[j].end_status)
+          `SBK_ERROR(("abort_pair_start: round %0d, %s ended with status %0d, expected %0d", delay, jobs[j].name,
+                      jobs[j].got[0][19:16], jobs[j].end_status));
+      end
+      $display("[%0t] abort_pair_start: round %0d, ctx 2 record %0d cycles after its submission", $time, delay,
+               later.record_cycle - submitted);
+      checks++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Kill of one context against another context's noise-pass start
+  // ===========================================================================
+
+  // Context 0 runs a two-bin pilot job that an abort, a timeout of one unit
+  // or a read error on bin 1 ends. The AXI timing is fixed, so every replay
+  // repeats cycle for cycle up to the starter's submission. A one-bin pilot
+  // job of context 1 is submitted at each offset of a range around the
+  // calibrated kill, which moves its noise pass from before the kill to
+  // after the killed frames have drained. Both records are compared with
+  // the model, and a job with no record within the limit is a hang. Its
+  // context is then aborted so that the sweep goes on.
+  task automatic test_kill_before_start();
+    sbk_job          victim;
+    sbk_job          starter;
+    sbk_job          jobs[$];
+    sbk_tag_t        tag;
+    string           kind;
+    int              offsets[$];
+    int              first_offset;
+    int              last_offset;
+    int              step;
+    int              fine_first;
+    int              fine_last;
+    int              kill_after;
+    int              hangs[$];
+    int              landing;
+    int              landing_low;
+    int              landing_high;
+    longint unsigned first;
+    longint unsigned kill_offset;
+    longint unsigned abort_cycle;
+    longint unsigned submit_cycle;
+    longint unsigned killed;
+    longint unsigned setup;
+    longint unsigned unused;
+    bit              hung;
+
+    if (!offload) $fatal(1, "kill_before_start runs in the offload build");
+    if (!$value$plusargs("SBK_KILL_KIND=%s", kind)) kind = "abort";
+    if (!$value$plusargs("SBK_START_FIRST=%d", first_offset)) first_offset = -200;
+    if (!$value$plusargs("SBK_START_LAST=%d", last_offset)) last_offset = 1200;
+    if (!$value$plusargs("SBK_START_STEP=%d", step)) step = 16;
+    if (!$value$plusargs("SBK_FINE_FIRST=%d", fine_first)) fine_first = 0;
+    if (!$value$plusargs("SBK_FINE_LAST=%d", fine_last)) fine_last = -1;
+    if (!$value$plusargs("SBK_KILL_AFTER=%d", kill_after)) kill_after = 1500;
+    if (!(kind inside {"abort", "timeout", "axi_error"})) $fatal(1, "kill_before_start: unknown kill %s", kind);
+    for (int d = first_offset; d <= last_offset; d += step) offsets.push_back(d);
+    for (int d = fine_first; d <= fine_last; d++) offsets.push_back(d);
+
+    fixed_axi_timing();
+    flat_contexts();
+    if (kind == "timeout") set_timeout(0, 1);
+
+    victim  = short_job("start_victim", 0, 2, 1, 1'b1);
+    starter = short_job("start_job", 1, 1, 1, 1'b1);
+
+    landing_low  = 1 << 30;
+    landing_high = -(1 << 30);
+    kill_offset  = 0;
+    for (int round = -1; round < offsets.size(); round++) begin
+      jobs.delete();
+      jobs.push_back(replay_job($sformatf("start_%0d_victim", round < 0 ? 0 : offsets[round]), victim));
+      if (round >= 0) jobs.push_back(replay_job($sformatf("start_%0d_job", offsets[round]), starter));
+      if (kind == "abort") jobs[0].end_status = STATUS_ABORTED;
+      else if (kind == "timeout") jobs[0].end_status = STATUS_TIMEOUT;
+      else begin
+        jobs[0].expect_axi_error = 1'b1;
+        jobs[0].fail_bin         = 1;
+        tag     = '0;
+        tag.ctx = 2'd0;
+        tag.job = 8'(env.next_job[0]);
+        tag.bin = 8'd1;
+        env.axi.arm_error(tag);
+      end
+      if (round >= 0) env.write_descriptor(1, jobs[1].cfg);
+      env.submit_job(jobs[0]);
+      wait_first_slot(0, jobs[0].number, 400000, first);
+
+      // calibration: the victim's kill after its first slot
+      if (round < 0) begin
+        if (kind == "abort") begin
+          wait_until(first + longint'(kill_after));
+          abort_now(0, unused);
+        end
+        while (job_kill_cycle(0, jobs[0].number, first) == 0) @(posedge env.sys.core_clk);
+        killed      = job_kill_cycle(0, jobs[0].number, first);
+        kill_offset = killed - first;
+        $display("[%0t] kill_before_start: %s kill %0d cycles after the victim's first slot", $time, kind,
+                 kill_offset);
+        env.wait_records(1);
+        continue;
+      end
+
+      // the starter's SUBMIT and the ABORT in the order of their cycles
+      fork
+        watch_first_read(jobs[1].cfg.base, jobs[1].cfg.base + 40'(jobs[1].cfg.length), 64'(HANG_LIMIT));
+      join_none
+      abort_cycle  = first + longint'(kill_after);
+      submit_cycle = first + kill_offset + longint'(offsets[round]);
+      if (kind == "abort" && abort_cycle <= submit_cycle) begin
+        wait_until(abort_cycle);
+        abort_now(0, unused);
+      end
+      wait_until(submit_cycle);
+      submit_staged(jobs[1], setup);
+      if (kind == "abort" && abort_cycle > submit_cycle) begin
+        wait_until(abort_cycle);
+        abort_now(0, unused);
+      end
+      wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
+
+      killed = job_kill_cycle(0, jobs[0].number, first);
+      $display("[%0t] kill_before_start: offset %0d, SUBMIT %0d cycles from the %s kill, first noise-pass read %0d cycles after it%s",
+               $time, offsets[round], longint'(setup) - longint'(killed), kind,
+               longint'(first_read) - longint'(killed), hung ? ", no record" : "");
+      if (killed == 0) `SBK_ERROR(("kill_before_start: offset %0d, the victim's job was not killed", offsets[round]));
+      if (hung) begin
+        hangs.push_back(offsets[round]);
+        show_timeline(killed - 200, killed + 3000);
+      end else begin
+        foreach (jobs[j])
+          if (!jobs[j].matched)
+            `SBK_ERROR(("kill_before_start: offset %0d, record of %s differs from the model", offsets[round],
+                        jobs[j].name));
+        if (jobs[1].got[0][19:16] != STATUS_OK)
+          `SBK_ERROR(("kill_before_start: offset %0d, the starting job ended with status %0d", offsets[round],
+                      jobs[1].got[0][19:16]));
+      end
+      if (first_read != 0 && killed != 0) begin
+        landing = int'(longint'(first_read) - longint'(killed));
+        if (landing < landing_low) landing_low = landing;
+        if (landing > landing_high) landing_high = landing;
+      end
+      if (kind == "axi_error" && !env.axi.injected)
+        `SBK_ERROR(("kill_before_start: offset %0d, no burst of bin 1 was read, so no error was injected",
+                    offsets[round]));
+      checks++;
+    end
+
+    $display("[%0t] kill_before_start: %s, %0d offsets, first noise-pass reads from %0d to %0d cycles after the kill, %0d hangs",
+             $time, kind, offsets.size(), landing_low, landing_high, hangs.size());
+    foreach (hangs[h])
+      `SBK_ERROR(("kill_before_start: no record with the SUBMIT %0d cycles from the %s kill", hangs[h], kind));
+  endtask
