@@ -7,6 +7,7 @@ class sbk_axi_burst;
   sbk_tag_t        tag;
   bit              error;
   int              error_beat;
+  bit              held;
   longint unsigned due_cycle;
 endclass
 
@@ -43,6 +44,13 @@ class sbk_axi_memory;
   bit              inject_armed;
   sbk_tag_t        inject_tag;
   bit              injected;
+
+  // read data of an address range held back after a number of its bursts
+  bit              hold_armed;
+  bit [39:0]       hold_low;
+  bit [39:0]       hold_high;
+  int              hold_after;
+  int              held_bursts;
 
   sbk_axi_burst    pending[$];
 
@@ -95,6 +103,26 @@ class sbk_axi_memory;
     inject_armed = 1'b1;
     inject_tag   = tag;
     injected     = 1'b0;
+  endfunction
+
+  // Bursts at or above 'low' and below 'high' return their data only after
+  // release_hold, except the first 'after' of them
+  function void hold_range(bit [39:0] low, bit [39:0] high, int after);
+    hold_armed  = 1'b1;
+    hold_low    = low;
+    hold_high   = high;
+    hold_after  = after;
+    held_bursts = 0;
+  endfunction
+
+  // Held bursts become due at once and later bursts are not held
+  function void release_hold();
+    hold_armed = 1'b0;
+    foreach (pending[i])
+      if (pending[i].held) begin
+        pending[i].held      = 1'b0;
+        pending[i].due_cycle = sbk_hub::core_cycle;
+      end
   endfunction
 
   // Bursts already issued still return after a core reset, which the engine
@@ -202,6 +230,11 @@ class sbk_axi_memory;
           end
         end
 
+        if (hold_armed && vif.araddr >= hold_low && vif.araddr < hold_high) begin
+          burst.held = (held_bursts >= hold_after);
+          held_bursts++;
+        end
+
         pending.push_back(burst);
         bursts++;
         if (pending.size() > 16) `SBK_ERROR(("AXI %0d bursts outstanding, at most 16", pending.size()));
@@ -247,7 +280,7 @@ class sbk_axi_memory;
         continue;
       end
 
-      if (pending.size() != 0 && pending[0].due_cycle <= sbk_hub::core_cycle
+      if (pending.size() != 0 && !pending[0].held && pending[0].due_cycle <= sbk_hub::core_cycle
           && $urandom_range(99, 0) >= rgap_percent) begin
         burst = pending[0];
         for (int b = 0; b < 16; b++) data[8 * b +: 8] = peek(burst.address + 40'(16 * beat + b));
