@@ -537,6 +537,8 @@ software reads it from its result ring.
      - top_ax_kill_own_context (every third cycle from 36 before the discard to 3 after), top_ax_kill_own_context_sweep (acceptance, every cycle to 4 after)
    * - Aborts of two contexts as a third context's job starts, and an abort, timeout or read error of one context against another context's job start, every record bit-exact and no job left without a record
      - top_ax_abort_pair_start, top_ax_kill_before_start, top_ax_timeout_before_start, top_ax_axi_error_before_start (every cycle from 40 before the kill to 60 after), top_ax_abort_before_start_sweep_0 to _3 and the same for timeout and axi_error (acceptance, every cycle from 200 before to 1,199 after)
+   * - Abort inside a forward frame starved of snapshot reads, or fed at full rate, with another context's job queued behind it, both records bit-exact and no job left without a record
+     - top_ax_starved_kill, top_ax_full_rate_kill (abort from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
    * - Timeout behind a full ring, against an abort and while held
      - top_ax_timeout_cases
    * - Abort, timeout and read error before the noise pass commits, records word for word

@@ -149,6 +149,7 @@ class sbk_test_runner;
       "kill_own_context": test_kill_own_context();
       "abort_pair_start": test_abort_pair_start();
       "kill_before_start": test_kill_before_start();
+      "starved_kill": test_starved_kill();
       "false_alarm":     test_false_alarm();
       "boundary_idle_one": test_boundary_idle(1);
       "boundary_idle_four": test_boundary_idle(4);

@@ -308,3 +308,98 @@
     foreach (hangs[h])
       `SBK_ERROR(("kill_before_start: no record with the SUBMIT %0d cycles from the %s kill", hangs[h], kind));
   endtask
+
+  // ===========================================================================
+  // Kill inside a starved forward frame
+  // ===========================================================================
+
+  // Context 0's one-bin pilot job gets the data of its first few bursts
+  // and then none until its abort, so the forward frame of its noise pass
+  // waits inside the FFT for wipe samples. Context 1's one-bin pilot job
+  // waits behind it with fast reads and takes its noise pass as the killed
+  // frame is filled with zeros. Each round replays both jobs with the abort
+  // one step later after the victim's first read burst. Both records are
+  // compared with the model, and a job with no record within the limit is a
+  // hang.
+  task automatic test_starved_kill();
+    sbk_job          victim;
+    sbk_job          starter;
+    sbk_job          jobs[$];
+    int              first_delay;
+    int              last_delay;
+    int              step;
+    int              hold_after;
+    int              latency;
+    int              hangs[$];
+    bit [39:0]       low;
+    bit [39:0]       high;
+    longint unsigned victim_read;
+    longint unsigned killed;
+    longint unsigned starter_slot;
+    longint unsigned setup;
+    longint unsigned unused;
+    bit              hung;
+
+    if (!offload) $fatal(1, "starved_kill runs in the offload build");
+    if (!$value$plusargs("SBK_KILL_FIRST=%d", first_delay)) first_delay = 1100;
+    if (!$value$plusargs("SBK_KILL_LAST=%d", last_delay)) last_delay = 1900;
+    if (!$value$plusargs("SBK_KILL_STEP=%d", step)) step = 100;
+    if (!$value$plusargs("SBK_HOLD_AFTER=%d", hold_after)) hold_after = 2;
+    fixed_axi_timing();
+    if (!$value$plusargs("SBK_READ_LATENCY=%d", latency)) begin
+      env.axi.min_latency = 20;
+      env.axi.max_latency = 20;
+    end
+    flat_contexts();
+
+    victim  = short_job("starved_victim", 0, 1, 1, 1'b1);
+    starter = short_job("starved_starter", 1, 1, 1, 1'b1);
+    low     = {victim.cfg.base[39:8], 8'h00};
+    high    = victim.cfg.base + 40'(victim.cfg.length);
+
+    for (int delay = first_delay; delay <= last_delay; delay += step) begin
+      jobs.delete();
+      jobs.push_back(replay_job($sformatf("starved_%0d_victim", delay), victim));
+      jobs.push_back(replay_job($sformatf("starved_%0d_starter", delay), starter));
+      jobs[0].end_status = STATUS_ABORTED;
+
+      // victim with its reads held, then the starter queued behind it
+      env.axi.hold_range(low, high, hold_after);
+      fork
+        watch_first_read(low, high, 64'(HANG_LIMIT));
+      join_none
+      env.submit_job(jobs[0]);
+      wait_first_slot(0, jobs[0].number, 400000, unused);
+      env.submit_job(jobs[1]);
+      while (first_read == 0) @(posedge env.sys.core_clk);
+      victim_read = first_read;
+
+      // abort, then the held data
+      wait_until(victim_read + longint'(delay));
+      abort_now(0, setup);
+      env.axi.release_hold();
+      wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
+
+      killed       = job_kill_cycle(0, jobs[0].number, victim_read);
+      starter_slot = first_slot_cycle(1, jobs[1].number);
+      $display("[%0t] starved_kill: ABORT setup %0d cycles after the victim's first read, kill at %0d, starter's slot %0d cycles after it%s",
+               $time, longint'(setup) - longint'(victim_read), killed,
+               longint'(starter_slot) - longint'(killed), hung ? ", no record" : "");
+      if (killed == 0) `SBK_ERROR(("starved_kill: delay %0d, the victim's job was not killed", delay));
+      if (hung) begin
+        hangs.push_back(delay);
+        show_timeline(killed - 200, killed + 3000);
+      end else begin
+        foreach (jobs[j])
+          if (!jobs[j].matched)
+            `SBK_ERROR(("starved_kill: delay %0d, record of %s differs from the model", delay, jobs[j].name));
+        if (jobs[1].got[0][19:16] != STATUS_OK)
+          `SBK_ERROR(("starved_kill: delay %0d, the starting job ended with status %0d", delay,
+                      jobs[1].got[0][19:16]));
+      end
+      checks++;
+    end
+
+    foreach (hangs[h])
+      `SBK_ERROR(("starved_kill: no record with the ABORT %0d cycles after the victim's first read", hangs[h]));
+  endtask

@@ -148,13 +148,16 @@ $(eval $(call top_test,kill_offsets_wide,ax,kill_offsets,95,SBK_LAYOUT_SIZE,+SBK
 $(eval $(call top_test,kill_offsets_far,ax,kill_offsets,96,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=120 +SBK_KILL_LAST=200 +SBK_KILL_STEP=16))
 $(eval $(call top_test,kill_own_context,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=3 +SBK_KILL_STEP=3))
 
-# Aborts of two contexts as a third context's job starts, and kills of one
+# Aborts of two contexts as a third context's job starts, kills of one
 # context with another context's job submitted from 200 cycles before to
-# 1,200 after, every cycle from 40 before to 60 after
+# 1,200 after, every cycle from 40 before to 60 after, and aborts inside a
+# forward frame starved of reads or fed at full rate with another job queued
 $(eval $(call top_test,abort_pair_start,ax,abort_pair_start,171,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=400000))
 $(eval $(call top_test,kill_before_start,ax,kill_before_start,172,SBK_LAYOUT_SIZE,+SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=6000000))
 $(eval $(call top_test,timeout_before_start,ax,kill_before_start,173,SBK_LAYOUT_SIZE,+SBK_KILL_KIND=timeout +SBK_START_STEP=32 +SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=5000000))
 $(eval $(call top_test,axi_error_before_start,ax,kill_before_start,174,SBK_LAYOUT_SIZE,+SBK_KILL_KIND=axi_error +SBK_START_STEP=32 +SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=5000000))
+$(eval $(call top_test,starved_kill,ax,starved_kill,175,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=3000000))
+$(eval $(call top_test,full_rate_kill,ax,starved_kill,176,SBK_LAYOUT_SIZE,+SBK_HOLD_AFTER=64 +SBK_MAX_CYCLES=3000000))
 
 # The multiplier checker reports a forward frame without a block command in
 # four rounds at seed 173, with every record bit-exact and no job left
