@@ -203,6 +203,7 @@ module sbk_tb_fft_monitor
       if (first === 1'b1) begin
         entry.cycle   = cycle;
         entry.tag     = hdr.tag;
+        entry.kind    = hdr.kind;
         entry.inverse = hdr.inverse;
         sbk_tb_pkg::sbk_hub::fft_frames.push_back(entry);
       end

@@ -143,6 +143,7 @@ package sbk_tb_pkg;
   typedef struct {
     longint unsigned cycle;
     sbk_tag_t        tag;
+    sbk_frame_kind_e kind;
     bit              inverse;
   } sbk_frame_event_t;
 

@@ -150,6 +150,7 @@ class sbk_test_runner;
       "abort_pair_start": test_abort_pair_start();
       "kill_before_start": test_kill_before_start();
       "starved_kill": test_starved_kill();
+      "hang_random": test_hang_random();
       "false_alarm":     test_false_alarm();
       "boundary_idle_one": test_boundary_idle(1);
       "boundary_idle_four": test_boundary_idle(4);

@@ -403,3 +403,174 @@
     foreach (hangs[h])
       `SBK_ERROR(("starved_kill: no record with the ABORT %0d cycles after the victim's first read", hangs[h]));
   endtask
+
+  // First signal frame of a job at the FFT input from a cycle on, or that
+  // cycle once the job has no more
+  task automatic wait_signal_frame(int ctx, int job, longint unsigned from_cycle, output longint unsigned cycle);
+    int index;
+    index = 0;
+    wait_until(from_cycle);
+    forever begin
+      for (; index < sbk_hub::fft_frames.size(); index++)
+        if (sbk_hub::fft_frames[index].cycle >= from_cycle && sbk_hub::fft_frames[index].kind == FRAME_SIGNAL
+            && sbk_hub::fft_frames[index].tag.ctx == 2'(ctx) && sbk_hub::fft_frames[index].tag.job == 8'(job)) begin
+          cycle = sbk_hub::fft_frames[index].cycle;
+          return;
+        end
+      if (env.sb.pending[ctx].size() == 0 || env.sb.pending[ctx][0].number != job
+          || sbk_hub::core_cycle - from_cycle > 64'(HANG_LIMIT)) begin
+        cycle = sbk_hub::core_cycle;
+        return;
+      end
+      @(posedge env.sys.core_clk);
+    end
+  endtask
+
+  // ===========================================================================
+  // Random kills against other contexts' job starts
+  // ===========================================================================
+
+  // Each round draws the contexts' weights and priority bits and the read
+  // latency again, and submits short pilot and dual jobs (K of 1 or 2, one
+  // or two bins). One context's job is then ended by an abort, a timeout or
+  // a read error. An abort falls in the first 400 cycles of one of the
+  // job's signal frames at the FFT input. Another context's job is submitted
+  // from 100 cycles before to 100 after an abort, or up to 200 after the kill
+  // of a timeout or read error, so that its noise pass issues its first reads a few tens of
+  // cycles either side of the kill. In half the rounds with an abort, a
+  // third context is aborted in the next APB transfer. Every record is
+  // compared with the model, and a round with no record within the limit is
+  // a hang.
+  task automatic test_hang_random();
+    sbk_job          jobs[$];
+    sbk_job          victim;
+    sbk_job          starter;
+    sbk_job          job;
+    sbk_tag_t        tag;
+    string           kind;
+    int              rounds;
+    int              victim_ctx;
+    int              starter_ctx;
+    int              second_ctx;
+    int              offset;
+    int              hangs[$];
+    int              extra;
+    int              ctx;
+    longint unsigned first;
+    longint unsigned kill_at;
+    longint unsigned killed;
+    longint unsigned setup;
+    longint unsigned unused;
+    bit              hung;
+
+    if (!offload) $fatal(1, "hang_random runs in the offload build");
+    if (!$value$plusargs("SBK_ROUNDS=%d", rounds)) rounds = 12;
+    env.software_setup(4);
+    load_l5();
+
+    for (int round = 0; round < rounds; round++) begin
+      jobs.delete();
+
+      // contexts, latency and the kill
+      for (int c = 0; c < CTX; c++) set_setup(c, $urandom_range(15, 1), $urandom_range(3, 0) == 0);
+      env.axi.min_latency = 1;
+      env.axi.max_latency = $urandom_range(600, 16);
+      victim_ctx  = $urandom_range(CTX - 1, 0);
+      starter_ctx = (victim_ctx + $urandom_range(CTX - 1, 1)) % CTX;
+      second_ctx  = -1;
+      case ($urandom_range(2, 0))
+        0:       kind = "abort";
+        1:       kind = "timeout";
+        default: kind = "axi_error";
+      endcase
+      if (kind == "abort" && $urandom_range(1, 0)) begin
+        do second_ctx = $urandom_range(CTX - 1, 0); while (second_ctx == victim_ctx || second_ctx == starter_ctx);
+      end
+
+      // victim, jobs queued behind it and on other contexts
+      victim = short_job($sformatf("hang_%0d_victim", round), victim_ctx, kind == "axi_error" ? 2 : $urandom_range(2, 1),
+                         $urandom_range(2, 1), $urandom_range(1, 0));
+      jobs.push_back(victim);
+      extra = $urandom_range(2, 0);
+      for (int e = 0; e < extra; e++) begin
+        do ctx = $urandom_range(CTX - 1, 0); while (ctx == starter_ctx);
+        jobs.push_back(short_job($sformatf("hang_%0d_extra_%0d", round, e), ctx, $urandom_range(2, 1),
+                                 $urandom_range(2, 1), $urandom_range(1, 0)));
+      end
+      starter = short_job($sformatf("hang_%0d_starter", round), starter_ctx, $urandom_range(2, 1),
+                          $urandom_range(2, 1), $urandom_range(1, 0));
+
+      foreach (jobs[j]) begin
+        if (kind == "abort" && jobs[j].ctx inside {victim_ctx, second_ctx}) jobs[j].abort_or_flush = 1'b1;
+        if (kind == "timeout" && jobs[j].ctx == victim_ctx) jobs[j].timeout_or_ok = 1'b1;
+      end
+      if (kind == "timeout") set_timeout(victim_ctx, $urandom_range(3, 1));
+      if (kind == "axi_error") begin
+        victim.expect_axi_error = 1'b1;
+        victim.fail_bin         = 1;
+        tag     = '0;
+        tag.ctx = 2'(victim_ctx);
+        tag.job = 8'(env.next_job[victim_ctx]);
+        tag.bin = 8'd1;
+        env.axi.arm_error(tag);
+      end
+      foreach (jobs[j]) env.submit_job(jobs[j]);
+      env.write_descriptor(starter_ctx, starter.cfg);
+      jobs.push_back(starter);
+      wait_first_slot(victim_ctx, victim.number, 400000, first);
+      fork
+        watch_first_read(starter.cfg.base, starter.cfg.base + 40'(starter.cfg.length), 64'(HANG_LIMIT));
+      join_none
+
+      // the starter's SUBMIT against the kill
+      offset = $urandom_range(200, 0) - 100;
+      if (kind == "abort") begin
+        wait_signal_frame(victim_ctx, victim.number, first + longint'($urandom_range(2500, 0)), kill_at);
+        kill_at += longint'($urandom_range(400, 0));
+        if (offset < 0) begin
+          wait_until(kill_at + longint'(offset));
+          submit_staged(starter, setup);
+        end
+        wait_until(kill_at);
+        abort_now(victim_ctx, unused);
+        if (second_ctx >= 0) abort_now(second_ctx, unused);
+        if (offset >= 0) begin
+          wait_until(kill_at + longint'(offset));
+          submit_staged(starter, setup);
+        end
+      end else begin
+        killed = 0;
+        while (killed == 0 && sbk_hub::core_cycle - first < 64'(HANG_LIMIT)) begin
+          @(posedge env.sys.core_clk);
+          killed = job_kill_cycle(victim_ctx, victim.number, first);
+        end
+        wait_until(sbk_hub::core_cycle + longint'(offset + 100));
+        submit_staged(starter, setup);
+      end
+      wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
+
+      // outcome of the round
+      killed = job_kill_cycle(victim_ctx, victim.number, first);
+      $display("[%0t] hang_random: round %0d, %s of ctx %0d at %0d%s, latency up to %0d, ctx %0d SUBMIT %0d and first read %0d cycles from it%s",
+               $time, round, kind, victim_ctx, killed, second_ctx >= 0 ? $sformatf(" and of ctx %0d", second_ctx) : "",
+               env.axi.max_latency, starter_ctx, longint'(setup) - longint'(killed),
+               longint'(first_read) - longint'(killed), hung ? ", no record" : "");
+      if (hung) begin
+        hangs.push_back(round);
+        show_timeline(killed - 200, killed + 3000);
+      end else begin
+        foreach (jobs[j])
+          if (!jobs[j].matched)
+            `SBK_ERROR(("hang_random: round %0d, record of %s differs from the model", round, jobs[j].name));
+        if (starter.got[0][19:16] != STATUS_OK)
+          `SBK_ERROR(("hang_random: round %0d, the starting job ended with status %0d", round,
+                      starter.got[0][19:16]));
+      end
+      if (kind == "axi_error" && !env.axi.injected)
+        `SBK_ERROR(("hang_random: round %0d, no burst of the victim's bin 1 was read", round));
+      if (kind == "timeout") set_timeout(victim_ctx, 0);
+      checks++;
+    end
+
+    foreach (hangs[h]) `SBK_ERROR(("hang_random: no record in round %0d", hangs[h]));
+  endtask
