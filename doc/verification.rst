@@ -539,6 +539,8 @@ software reads it from its result ring.
      - top_ax_abort_pair_start, top_ax_kill_before_start, top_ax_timeout_before_start, top_ax_axi_error_before_start (every cycle from 40 before the kill to 60 after), top_ax_abort_before_start_sweep_0 to _3 and the same for timeout and axi_error (acceptance, every cycle from 200 before to 1,199 after)
    * - Abort inside a forward frame starved of snapshot reads, or fed at full rate, with another context's job queued behind it, both records bit-exact and no job left without a record
      - top_ax_starved_kill, top_ax_full_rate_kill (abort from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
+   * - Random aborts, timeouts and read errors with another context's job submitted close to the kill, under random weights, priority bits and read latency up to 600 cycles, every record bit-exact and no job left without a record
+     - top_ax_hang_random (30 rounds), top_ax_hang_random_s21, _s1, _s27 and _s26 (the rounds of seeds that dropped a live wipe frame at the multiplier feed)
    * - Timeout behind a full ring, against an abort and while held
      - top_ax_timeout_cases
    * - Abort, timeout and read error before the noise pass commits, records word for word
