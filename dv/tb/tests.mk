@@ -149,6 +149,37 @@ $(eval $(call top_test,kill_offsets_wide,ax,kill_offsets,95,SBK_LAYOUT_SIZE,+SBK
 $(eval $(call top_test,kill_offsets_far,ax,kill_offsets,96,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=120 +SBK_KILL_LAST=200 +SBK_KILL_STEP=16))
 $(eval $(call top_test,kill_own_context,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=3 +SBK_KILL_STEP=3))
 
+# Aborts of two contexts as a third context's job starts, kills of one
+# context with another context's job submitted from 200 cycles before to
+# 1,200 after, every cycle from 40 before to 60 after, and aborts inside a
+# forward frame starved of reads or fed at full rate with another job queued
+$(eval $(call top_test,abort_pair_start,ax,abort_pair_start,171,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=400000))
+$(eval $(call top_test,kill_before_start,ax,kill_before_start,172,SBK_LAYOUT_SIZE,+SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=6000000))
+$(eval $(call top_test,timeout_before_start,ax,kill_before_start,173,SBK_LAYOUT_SIZE,+SBK_KILL_KIND=timeout +SBK_START_STEP=32 +SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=5000000))
+$(eval $(call top_test,axi_error_before_start,ax,kill_before_start,174,SBK_LAYOUT_SIZE,+SBK_KILL_KIND=axi_error +SBK_START_STEP=32 +SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=5000000))
+$(eval $(call top_test,starved_kill,ax,starved_kill,175,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=3000000))
+$(eval $(call top_test,full_rate_kill,ax,starved_kill,176,SBK_LAYOUT_SIZE,+SBK_HOLD_AFTER=64 +SBK_MAX_CYCLES=3000000))
+
+# The multiplier checker reports a forward frame without a block command in
+# four rounds at seed 173, with every record bit-exact and no job left
+# without a record. The victim's timeout kill comes before the other job's
+# submission in at least one of them.
+KNOWN_FAILING += top_ax_timeout_before_start
+
+# Random kills against other contexts' job starts, 30 rounds, and the
+# rounds of four seeds that ended in a hang (21, 1 and 27) or dropped a live
+# wipe frame with every record still bit-exact (26)
+$(eval $(call top_test,hang_random,ax,hang_random,2,SBK_LAYOUT_SIZE,+SBK_ROUNDS=30))
+$(eval $(call top_test,hang_random_s21,ax,hang_random,21,SBK_LAYOUT_SIZE,+SBK_ROUNDS=1))
+$(eval $(call top_test,hang_random_s1,ax,hang_random,1,SBK_LAYOUT_SIZE,+SBK_ROUNDS=2))
+$(eval $(call top_test,hang_random_s27,ax,hang_random,27,SBK_LAYOUT_SIZE,+SBK_ROUNDS=2))
+$(eval $(call top_test,hang_random_s26,ax,hang_random,26,SBK_LAYOUT_SIZE,+SBK_ROUNDS=10))
+
+# Two aborts in consecutive APB transfers as a third context's job starts
+# its noise pass drop that job's first forward frame at the multiplier
+# feed, and the engine then waits for good.
+KNOWN_FAILING += top_ax_hang_random_s21 top_ax_hang_random_s1 top_ax_hang_random_s27
+
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
@@ -224,6 +255,10 @@ $(eval $(call top_test,kill_offsets_sweep_7,ax,kill_offsets,108,SBK_LAYOUT_SIZE,
 # Priority arrivals at every cycle from 36 before to 4 after a discard in the
 # discarding context
 $(eval $(call top_test,kill_own_context_sweep,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=4))
+
+# Kills of one context with another context's job submitted at every cycle
+# from 200 before to 1,199 after, in four parts for each kind of kill
+$(foreach kind,abort timeout axi_error,$(foreach part,0 1 2 3,$(eval $(call top_test,$(kind)_before_start_sweep_$(part),ax,kill_before_start,18$(part),SBK_LAYOUT_SIZE,+SBK_KILL_KIND=$(kind) +SBK_START_FIRST=0 +SBK_START_LAST=-1 +SBK_FINE_FIRST=$(shell echo $$((350 * $(part) - 200))) +SBK_FINE_LAST=$(shell echo $$((350 * $(part) + 149))) +SBK_MAX_CYCLES=20000000))))
 
 # Idle cycles at job boundaries of 12-bin jobs over 208 slots, as measured
 # for the test plan
