@@ -288,6 +288,7 @@ module sbk_xmul_checker
     sbk_tag_t       tag;
     logic [K_W-1:0] block;
     logic           killed;
+    logic           started;
   } block_entry_t;
 
   block_entry_t block_queue[$];
@@ -313,7 +314,9 @@ module sbk_xmul_checker
       block_queue.delete();
     end else begin
       if (kill_valid) begin
-        foreach (block_queue[e]) if (kill_hits(block_queue[e].tag)) block_queue[e].killed = 1'b1;
+        foreach (block_queue[e]) begin
+          if (kill_hits(block_queue[e].tag) && !block_queue[e].started) block_queue[e].killed = 1'b1;
+        end
         kill_tags.push_back(kill_tag);
         kill_whole.push_back(kill_whole_job);
         if (kill_tags.size() > 4) begin
@@ -321,13 +324,20 @@ module sbk_xmul_checker
           void'(kill_whole.pop_front());
         end
       end
-      if (in_fire && fft_in_first && (fft_in_hdr.kind == FRAME_SIGNAL) && !fft_in_hdr.killed) begin
-        while ((block_queue.size() != 0) && (block_queue[0].killed || (killed_before(
-            block_queue[0].tag
-        ) && ((block_queue[0].tag != fft_in_hdr.tag) || (block_queue[0].block != fft_in_hdr.block)))
-            )) begin
+      if (in_fire && fft_in_first && (fft_in_hdr.kind == FRAME_SIGNAL)) begin
+        while ((block_queue.size() != 0) && !block_queue[0].started && (block_queue[0].killed
+            || (killed_before(block_queue[0].tag) && ((block_queue[0].tag != fft_in_hdr.tag)
+            || (block_queue[0].block != fft_in_hdr.block))))) begin
           void'(block_queue.pop_front());
         end
+      end
+      if (in_fire && fft_in_first && (fft_in_hdr.kind == FRAME_SIGNAL) && fft_in_hdr.killed) begin
+        if ((block_queue.size() != 0) && block_queue[0].started
+            && (block_queue[0].tag == fft_in_hdr.tag) && (block_queue[0].block == fft_in_hdr.block)) begin
+          void'(block_queue.pop_front());
+        end
+      end
+      if (in_fire && fft_in_first && (fft_in_hdr.kind == FRAME_SIGNAL) && !fft_in_hdr.killed) begin
         if (block_queue.size() == 0) begin
           $error("sbk_xmul: forward frame without a block command");
         end else begin
@@ -338,8 +348,20 @@ module sbk_xmul_checker
         end
       end
       if (block_valid && block_ready) begin
-        block_queue.push_back('{tag: block_cmd.tag, block: block_cmd.block, killed: 1'b0});
+        block_queue.push_back('{tag: block_cmd.tag, block: block_cmd.block, killed: 1'b0, started: 1'b0});
         if (block_queue.size() > BLOCK_DEPTH) $error("sbk_xmul: too many block commands ahead");
+      end
+
+      // A forward frame that starts live belongs to the oldest live command
+      // not yet started. A later kill cuts it short at the feed, so the kill
+      // no longer withdraws its command.
+      if (feed_start && (feed_kind == FRAME_SIGNAL) && !(kill_valid && kill_hits(feed_tag))) begin
+        foreach (block_queue[e]) begin
+          if (!block_queue[e].started && !block_queue[e].killed && (block_queue[e].tag == feed_tag)) begin
+            block_queue[e].started = 1'b1;
+            break;
+          end
+        end
       end
     end
   end
