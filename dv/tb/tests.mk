@@ -160,25 +160,14 @@ $(eval $(call top_test,axi_error_before_start,ax,kill_before_start,174,SBK_LAYOU
 $(eval $(call top_test,starved_kill,ax,starved_kill,175,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=3000000))
 $(eval $(call top_test,full_rate_kill,ax,starved_kill,176,SBK_LAYOUT_SIZE,+SBK_HOLD_AFTER=64 +SBK_MAX_CYCLES=3000000))
 
-# The multiplier checker reports a forward frame without a block command in
-# four rounds at seed 173, with every record bit-exact and no job left
-# without a record. The victim's timeout kill comes before the other job's
-# submission in at least one of them.
-KNOWN_FAILING += top_ax_timeout_before_start
-
-# Random kills against other contexts' job starts, 30 rounds, and the
-# rounds of four seeds that ended in a hang (21, 1 and 27) or dropped a live
-# wipe frame with every record still bit-exact (26)
+# Random kills against other contexts' job starts, 30 rounds, and seeds
+# whose rounds bring a live first wipe frame to the feed while its running
+# frame is killed (21, 1, 27 and 26)
 $(eval $(call top_test,hang_random,ax,hang_random,2,SBK_LAYOUT_SIZE,+SBK_ROUNDS=30))
 $(eval $(call top_test,hang_random_s21,ax,hang_random,21,SBK_LAYOUT_SIZE,+SBK_ROUNDS=1))
 $(eval $(call top_test,hang_random_s1,ax,hang_random,1,SBK_LAYOUT_SIZE,+SBK_ROUNDS=2))
 $(eval $(call top_test,hang_random_s27,ax,hang_random,27,SBK_LAYOUT_SIZE,+SBK_ROUNDS=2))
 $(eval $(call top_test,hang_random_s26,ax,hang_random,26,SBK_LAYOUT_SIZE,+SBK_ROUNDS=10))
-
-# Two aborts in consecutive APB transfers as a third context's job starts
-# its noise pass drop that job's first forward frame at the multiplier
-# feed, and the engine then waits for good.
-KNOWN_FAILING += top_ax_hang_random_s21 top_ax_hang_random_s1 top_ax_hang_random_s27
 
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50

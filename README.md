@@ -214,8 +214,6 @@ Simulation uses the project's own behavioural models of the macros in
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four_full`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
 | Priority job queued behind its own context | A priority job submitted as the last bin of its context's running job is taken starts its first slot 8,418 to 8,426 cycles after submission, against 3,081-cycle bins, about 2.7 slots (`top_ax_priority_queued_start`, known failing). It begins only once the peak unit has taken the old job's end, and its noise pass then waits for an empty sequencer. A one-slot start needs the new noise pass to take the sequencer entry of the old job's waiting last bin, a second job in the job engine and a second record state in the peak unit (`doc/design_review.rst` R6-2). For the same reason the abort round of `top_ax_priority_overlap` finds no overlap of the two jobs and fails (known failing), while its rounds with an abort at the submission, a timeout and a full ring pass with every record bit-exact |
-| Forward frame without a block command after a timeout | In four rounds of `top_ax_timeout_before_start` (seed 173) the multiplier checker reports a forward frame without a block command around the timeout kill of a pilot job at K = 1 in its noise pass. Every record is bit-exact and no job is left without a record (known failing) |
-| Live wipe frame dropped after two aborts | When a context is aborted while the multiplier feed fills its killed forward frame with zeros and a second context is aborted in the next APB transfer, a third context's job that starts its noise pass within about 120 cycles of the kill has its first forward frame dropped at the feed, and the engine waits for good (`top_ax_hang_random_s21`, `_s1` and `_s27`, known failing). |
 | Oldest priority job that cannot issue | A begun priority job that cannot be served is no longer counted as the oldest one waiting for a first slot, so `top_ax_priority_blocked_oldest` passes in the simulator of record. Under the coverage simulator's random stream one round still starts a slot late (4,154 cycles after submission, one bin of another priority context kept), so the rule does not yet cover every case (`doc/design_review.rst` R8-1, listed as failing in `dv/coverage/exclusions.txt`) |
 | Priority hold checks | `assert_priority_running` stops requiring the hold for a priority context whose last bin is killed for another priority context until the rerun is taken, and `assert_hold_owner` sees the loss of the `!held` or ring-room term only while one priority context is configured (`doc/design_review.rst` R8-2, R8-3). No assertion checks that a load made while a begun, unserved priority job is eligible serves such a job. Two backlogged priority contexts alternate through an empty sequencer, about 5,190 cycles a slot (R8-4) |
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill every third cycle from 36 cycles before to 3 after the discard (every cycle to 4 after in `top_ax_kill_own_context_sweep` of `make acceptance`). An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
