@@ -490,6 +490,8 @@ software reads it from its result ring.
      - top_ax_priority_early_turn
    * - Use case 3: isolation under abort, timeout, read error and retries, other contexts equal to solo runs
      - top_ax_isolation_abort, top_rx_isolation_abort, top_ax_isolation_timeout, top_rx_isolation_timeout, top_ax_isolation_axi_error, top_ax_sched_abort, top_ax_sched_timeout, top_ax_sched_mix, top_ax_sched_random, top_rx_sched_isolation
+   * - Read error on a preempted bin, ignored and taken again when the bin runs
+     - top_ax_sched_random_s110, top_ax_sched_random_s115
    * - Overflow retry in one context, others untouched
      - top_ax_overflow_isolation
    * - Partitions and the new modes' submission limits

@@ -7,7 +7,9 @@ class sbk_axi_burst;
   sbk_tag_t        tag;
   bit              error;
   int              error_beat;
+  bit              error_checked;
   bit              held;
+  longint unsigned requested;
   longint unsigned due_cycle;
 endclass
 
@@ -19,9 +21,10 @@ class sbk_axi_write;
 endclass
 
 class sbk_axi_request;
-  sbk_tag_t  tag;
-  bit [39:0] lines[$];
-  bit        started;
+  sbk_tag_t        tag;
+  bit [39:0]       lines[$];
+  bit              started;
+  longint unsigned cycle;
 endclass
 
 class sbk_axi_memory;
@@ -44,6 +47,8 @@ class sbk_axi_memory;
   bit              inject_armed;
   sbk_tag_t        inject_tag;
   bit              injected;
+  bit              rearm_killed;
+  bit              rearmed;
 
   // read data of an address range held back after a number of its bursts
   bit              hold_armed;
@@ -103,6 +108,7 @@ class sbk_axi_memory;
     inject_armed = 1'b1;
     inject_tag   = tag;
     injected     = 1'b0;
+    rearmed      = 1'b0;
   endfunction
 
   // Bursts at or above 'low' and below 'high' return their data only after
@@ -130,12 +136,14 @@ class sbk_axi_memory;
   function void flush();
     open_requests.delete();
     sbk_hub::requests.delete();
+    sbk_hub::request_cycles.delete();
     sbk_hub::kills.delete();
   endfunction
 
   // Request that the burst at 'address' belongs to. Requests passed over must
   // have been killed, because the ingest drops killed work it has not issued.
-  function bit match_request(bit [39:0] address, output sbk_tag_t tag, output bit first);
+  function bit match_request(bit [39:0] address, output sbk_tag_t tag, output bit first,
+                             output longint unsigned requested);
     sbk_read_req_t  request;
     sbk_axi_request entry;
     bit [39:0]      low;
@@ -145,7 +153,8 @@ class sbk_axi_memory;
     while (sbk_hub::requests.size() != 0) begin
       request = sbk_hub::requests.pop_front();
       entry   = new();
-      entry.tag = request.tag;
+      entry.tag   = request.tag;
+      entry.cycle = sbk_hub::request_cycles.pop_front();
       low  = request.base + 40'(request.first);
       high = low + 40'(request.count) - 40'd1;
       for (bit [39:0] line = {low[39:8], 8'h00}; line <= {high[39:8], 8'h00}; line += 40'd256)
@@ -168,8 +177,9 @@ class sbk_axi_memory;
     end
 
     entry = open_requests[0];
-    tag   = entry.tag;
-    first = !entry.started;
+    tag       = entry.tag;
+    first     = !entry.started;
+    requested = entry.cycle;
     entry.started = 1'b1;
     void'(entry.lines.pop_front());
     if (entry.lines.size() == 0) void'(open_requests.pop_front());
@@ -189,9 +199,10 @@ class sbk_axi_memory;
   // ===========================================================================
 
   task automatic address_channel();
-    sbk_axi_burst burst;
-    sbk_tag_t     tag;
-    bit           first;
+    sbk_axi_burst    burst;
+    sbk_tag_t        tag;
+    bit              first;
+    longint unsigned requested;
     forever begin
       @(posedge vif.clk);
       if (sys.core_rst_n !== 1'b1) begin
@@ -216,11 +227,12 @@ class sbk_axi_memory;
 
         if (!match_requests) begin
           burst.tag = '0;
-        end else if (!match_request(vif.araddr, tag, first)) begin
+        end else if (!match_request(vif.araddr, tag, first, requested)) begin
           `SBK_ERROR(("AXI burst at 0x%010h matches no open snapshot request", vif.araddr));
         end else begin
-          burst.tag = tag;
-          if (inject_armed && !injected && first && tag.noise == inject_tag.noise
+          burst.tag       = tag;
+          burst.requested = requested;
+          if (inject_armed && !injected && (first || rearmed) && tag.noise == inject_tag.noise
               && tag.ctx == inject_tag.ctx && tag.job == inject_tag.job && tag.bin == inject_tag.bin) begin
             burst.error      = 1'b1;
             burst.error_beat = $urandom_range(15, 0);
@@ -250,10 +262,11 @@ class sbk_axi_memory;
   // ===========================================================================
 
   task automatic data_channel();
-    sbk_axi_burst burst;
-    int           beat;
-    int           settle;
-    bit [127:0]   data;
+    sbk_axi_burst    burst;
+    int              beat;
+    int              settle;
+    bit [127:0]      data;
+    longint unsigned taken;
     forever begin
       @(posedge vif.clk);
 
@@ -289,6 +302,20 @@ class sbk_axi_memory;
         vif.rdata  <= data;
         vif.rresp  <= (burst.error && beat == burst.error_beat) ? 2'b10 : 2'b00;
         vif.rlast  <= (beat == 15);
+
+        // An error on work killed since its slot was taken is ignored and the
+        // bin is read again when it runs, so the error is armed for that read.
+        // A preempted bin can still be read after its kill.
+        if (burst.error && beat == burst.error_beat && !burst.error_checked) begin
+          burst.error_checked = 1'b1;
+          taken = sbk_hub::slot_taken(burst.tag, burst.requested);
+          if (rearm_killed && sbk_hub::killed_within(burst.tag, taken, sbk_hub::core_cycle)) begin
+            injected = 1'b0;
+            rearmed  = 1'b1;
+            $display("[%0t] AXI error at 0x%010h falls on killed work of ctx %0d job %0d bin %0d, armed again",
+                     $time, burst.address, burst.tag.ctx, burst.tag.job, burst.tag.bin);
+          end
+        end
       end else begin
         vif.rvalid <= 1'b0;
         vif.rlast  <= 1'b0;

@@ -86,8 +86,10 @@ module sbk_tb_snap_monitor
   input sbk_read_req_t req
 );
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && req_valid === 1'b1 && req_ready === 1'b1)
+    if (rst_n === 1'b1 && req_valid === 1'b1 && req_ready === 1'b1) begin
       sbk_tb_pkg::sbk_hub::requests.push_back(req);
+      sbk_tb_pkg::sbk_hub::request_cycles.push_back(sbk_tb_pkg::sbk_hub::core_cycle);
+    end
   end
 endmodule
 

@@ -159,6 +159,7 @@ package sbk_tb_pkg;
     static sbk_result_t      results[$];
     static sbk_bin_event_t   bin_events[$];
     static sbk_read_req_t    requests[$];
+    static longint unsigned  request_cycles[$];
     static sbk_kill_t        kills[$];
     static sbk_slot_event_t  slots[$];
     static sbk_plane_event_t plane_headers[$];
@@ -178,6 +179,25 @@ package sbk_tb_pkg;
             && (kills[i].whole_job || tag.bin >= kills[i].tag.bin))
           return 1'b1;
       return 1'b0;
+    endfunction
+
+    // Work of this tag was named by a kill pulse within the given cycles
+    static function bit killed_within(sbk_tag_t tag, longint unsigned first, longint unsigned last);
+      foreach (kills[i])
+        if (kills[i].cycle >= first && kills[i].cycle <= last
+            && kills[i].tag.ctx == tag.ctx && kills[i].tag.job == tag.job
+            && (kills[i].whole_job || tag.bin >= kills[i].tag.bin))
+          return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Latest cycle at or before 'last' in which a slot of this tag was taken
+    static function longint unsigned slot_taken(sbk_tag_t tag, longint unsigned last);
+      slot_taken = 0;
+      foreach (slots[i])
+        if (slots[i].cycle <= last && slots[i].tag.ctx == tag.ctx && slots[i].tag.job == tag.job
+            && slots[i].tag.bin == tag.bin && slots[i].tag.noise == tag.noise)
+          slot_taken = slots[i].cycle;
     endfunction
 
     static function void fail(string message);

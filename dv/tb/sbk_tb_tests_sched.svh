@@ -495,7 +495,8 @@
     bit         e5;
 
     if (!offload) $fatal(1, "sched_random runs in the offload build");
-    env.axi.max_latency = 600;
+    env.axi.max_latency  = 600;
+    env.axi.rearm_killed = 1'b1;
     load_l5();
     load_e5();
     for (int c = 0; c < CTX; c++) begin
