@@ -852,3 +852,91 @@ original finding and the review's findings are listed below.
      - This section, and the cover point
        ``cover_capture_refused_mid_capture``.
      - Coverage run of ``top_rx_capture_overlap``
+
+10. Findings of Verification after Layout
+=========================================
+
+Random kill tests and a review of the specification against the design
+after layout found the faults below. The first three were mended in the
+RTL, the next two in the testbench, and the last one is listed among the
+known issues of the README.
+
+.. list-table:: Findings of verification after layout
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R9-1
+     - Context A is aborted while its forward frame runs at the
+       multiplier feed, and context B is aborted in the next APB transfer.
+       The feed fills A's killed frame with zeros. Context C's job starts
+       its noise pass, and its first wipe frame reaches the feed before
+       the fill ends. The feed took that live frame for one left over from
+       killed work, because it did not match the running frame, and
+       dropped it whole. C's job then waited for good, and so did every
+       later job.
+     - High
+     - A wipe frame that does not match the running frame is dropped only
+       while that frame is live. While the running frame is killed, the
+       frame at the port waits for a later feed frame, which takes it or,
+       if it is left over, drops it. The multiplier checker asserts that
+       no unmarked first wipe beat is consumed while the running frame is
+       killed.
+     - ``top_ax_hang_random_s21``, ``_s1`` and ``_s27`` (hang before the
+       fix), ``top_ax_hang_random_s26`` and ``top_ax_hang_random``
+   * - R9-2
+     - A replica frame read the code-chip store for its zero half too, so
+       the row ran past the named set's 160 rows. Set 15 then addressed
+       rows past the store, and every other set read the next set's rows
+       for nothing.
+     - Medium
+     - The store is read only for elements below ``N_P``. The multiplier
+       checker asserts that every read stays within the rows of the set
+       that the slot names.
+     - ``top_ax_last_code_set``, ``top_rx_last_code_set``
+   * - R9-3
+     - A front-end reset cleared the Gray-coded DROPPED count in one step
+       that changed several bits, and the core synchronizer could sample
+       any mix of them, so a DROPPED read could return a value that was
+       never counted.
+     - Medium
+     - The count crosses through one synchronizer stage more than the
+       reset request, and the core copy reads 0 from the request's
+       arrival until the link is up again. The ingest checker asserts that
+       no sample taken across a step of more than one bit is decoded.
+     - ``top_rx_reset_dropped``
+   * - R9-4
+     - A whole-job kill that arrived a few cycles after the feed had taken
+       the first beat of a forward frame cut that frame short, and the
+       multiplier checker then reported a forward frame without a block
+       command. The records were right, and the checker had marked the
+       frame's command killed although its frame was already running.
+     - Low
+     - The checker marks a command started when its frame starts at the
+       feed, and a kill no longer marks a started command.
+     - ``top_ax_timeout_before_start``
+   * - R9-5
+     - The random scheduling test armed its read error on the first burst
+       of a bin, also when a priority kill had already cut that bin, and
+       then expected AXI_ERROR, while an error on killed work is ignored.
+     - Low
+     - The testbench arms the error again for the bin's next burst when a
+       kill has named the bin since its slot was taken.
+     - ``top_ax_sched_random_s110``, ``top_ax_sched_random_s115``
+   * - R9-6
+     - A block command that waits on the wipe's command port when a kill
+       names its job is still taken as live work, because the wipe checks
+       the kill only in the cycle it takes a command. Its frame waits at
+       the feed until some job's next forward frame drops it, so reads of
+       an ended job's snapshot can follow its record with no bound while
+       the engine is idle, and a bin cut by a priority kill was seen to be
+       read for about 6,200 cycles after the kill.
+     - Low
+     - None in this release. The data and errors of such reads are
+       discarded and no record changes. The interface specification gives
+       no bound on them.
+     - None, found by reading the design
