@@ -934,7 +934,8 @@ known issues of the README.
        the feed until some job's next forward frame drops it, so reads of
        an ended job's snapshot can follow its record with no bound while
        the engine is idle, and a bin cut by a priority kill was seen to be
-       read for about 6,200 cycles after the kill.
+       read for about 6,200 cycles after the kill in
+       ``top_ax_sched_random_s110``.
      - Low
      - None in this release. The data and errors of such reads are
        discarded and no record changes. The interface specification gives

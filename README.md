@@ -219,6 +219,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill every third cycle from 36 cycles before to 3 after the discard (every cycle to 4 after in `top_ax_kill_own_context_sweep` of `make acceptance`). An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
 | Sequencer waits reached by one test each | The window interlock holds a write only when the combiner reads slower than 12 cycles a phase at W = 256, which `top_ax_interlock_window` alone reaches. The full-code-space header wait is backed twice, because the combiner takes a full-code-space header only while no such bin is open and the read count stays 0 while one is. Removing the header wait alone leaves every record bit-exact and is reported only by `assert_header_after_read_all`, and `assert_full_write_alone`, which stands where the interlock's full-code-space term was, fires only when all three holds are removed |
 | Capture rule checks | The one core cycle in which a front-end reset request has arrived but the link still reads as linked is checked only by the slot proof and an assertion, and the one wait state of a capture refused for its partition is documented but not measured by a test (`doc/design_review.rst` section 9) |
+| Snapshot reads after a kill | A block command that waits on the wipe's command port when a kill names its job is still taken as live work, so reads of an ended job's snapshot can follow its record with no bound while the engine is idle, and a bin cut by a priority kill went on being read for about 6,200 cycles in `top_ax_sched_random_s110`. Their data and errors are discarded and no record changes, but software cannot tell from the record when a snapshot buffer is free (`doc/design_review.rst` R9-6) |
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
 | Proof depth | The AXI reader's beat order is bounded at 28 cycles, because its induction with the sample-accounting invariants does not finish in the proof's time limit. The ring proofs assume records reach the registers in job order per context and compare word 0 of each entry only, and the slot proof cuts the link state, so the rule that a slot is never read while capturing is not proved (`doc/verification.rst` section 7.3) |
 | Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system. The unit layouts take the top-level port shares on unit ports |
