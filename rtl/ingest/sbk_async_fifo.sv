@@ -34,6 +34,7 @@ module sbk_async_fifo #(
   logic [PTR_W:0]   read_gray_sync;
   logic [PTR_W:0]   write_bin_next;
   logic [PTR_W:0]   read_bin_next;
+  logic             fe_rst_n_q;
 
   function automatic logic [PTR_W:0] to_gray(input logic [PTR_W:0] value);
     return value ^ (value >> 1);
@@ -60,12 +61,16 @@ module sbk_async_fifo #(
     if (fe_open && push && !full) entries[write_bin[PTR_W-1:0]] <= push_data;
   end
 
+  // The read pointer's synchronizer takes the front-end reset through a
+  // register, for the reason given in sbk_ingest_link.
+  always_ff @(posedge fe_clk) fe_rst_n_q <= fe_rst_n;
+
   sbk_sync #(
     .WIDTH  (PTR_W + 1),
     .STAGES (3)
   ) u_read_to_fe (
     .clk   (fe_clk),
-    .rst_n (fe_rst_n),
+    .rst_n (fe_rst_n_q),
     .d     (read_gray),
     .q     (read_gray_sync)
   );

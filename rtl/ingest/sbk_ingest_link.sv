@@ -31,10 +31,17 @@ module sbk_ingest_link (
   logic core_request_sync;
   logic core_ack_sync;
   logic core_linked_sync;
+  logic fe_rst_n_q;
 
   // ===========================================================================
   // Crossings
   // ===========================================================================
+
+  // The synchronizer into the front end takes the front-end reset through a
+  // register. Synthesis estimates every path into its first stage against
+  // the crossing's limit of one core period, also the path from the reset
+  // port, whose input delay alone is far longer.
+  always_ff @(posedge fe_clk) fe_rst_n_q <= fe_rst_n;
 
   sbk_sync #(
     .WIDTH(2)
@@ -49,7 +56,7 @@ module sbk_ingest_link (
     .WIDTH(3)
   ) u_to_fe (
     .clk   (fe_clk),
-    .rst_n (fe_rst_n),
+    .rst_n (fe_rst_n_q),
     .d     ({core_request, core_ack, core_linked}),
     .q     ({core_request_sync, core_ack_sync, core_linked_sync})
   );
