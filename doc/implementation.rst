@@ -70,11 +70,6 @@ excepted.
    ======================= ============================ =========================================
    Exception               Paths                        Reason
    ======================= ============================ =========================================
-   False path              From core_rst_n and          The reset nets reach every register
-                           fe_rst_n                     unbuffered until placement, so their
-                                                        delay means nothing before then.
-                                                        Layout can set ``SBK_TIME_RESETS=1``
-                                                        to time them once the tree is built.
    Maximum delay           Between core_clk and fe_clk  The clocks have no phase relation. Every
    1,666.7 ps without      in both directions           such path ends in a synchronizer, or in
    clock latency                                        the core register that samples a FIFO
@@ -90,6 +85,16 @@ excepted.
 
 The maximum delay is written with ``-ignore_clock_latency``, the form of a
 data-path-only limit that the OpenROAD timer reads.
+
+The reset inputs are timed like any other input, in synthesis as well as
+in layout. Every reset is synchronous and reaches its registers through
+their data logic, and synthesis builds a buffer tree into the netlist
+wherever a signal reaches eight or more data pins, so the reset nets are
+already buffered in the netlist. The synchronizers into the front-end
+domain take ``fe_rst_n`` through a register, because the layout estimate
+of synthesis holds every path into their first stage to the crossing limit
+of one core period, also the path from the reset port, whose input delay
+of 30 % of the front-end period is far longer.
 
 3. Running Synthesis
 ====================
@@ -161,6 +166,7 @@ The files of each build are listed below.
    registers.rpt         Registers of the design, each unit and each part
    paths.rpt             The 20 worst setup paths of the netlist
    paths_INSTANCE.rpt    The 5 worst setup paths ending in one unit
+   paths_resets.rpt      The 5 worst setup paths from each reset input
    endpoints.rpt         The 1,000 worst endpoints, one line each
    crossings.rpt         Paths between the two clocks (receiver build)
    estimate.rpt          Latest paths of the layout estimate
@@ -171,6 +177,7 @@ The files of each build are listed below.
    hold_macros.rpt       The 5 worst hold paths into macro inputs
    hold_inputs.rpt       The 5 worst hold paths from inputs
    hold_outputs.rpt      The 5 worst hold paths to outputs
+   hold_resets.rpt       The 5 worst hold paths from the reset inputs
    hold_endpoints.rpt    The 1,000 worst hold endpoints, one line each
    summary.txt           Summary printed by ``synth-report``
    summary.json          The same summary, for scripts
@@ -632,9 +639,8 @@ port, as for a unit.
 A unit's clock and reset are ``clk`` and ``rst_n``, which the constraint
 file takes in place of ``core_clk`` and ``core_rst_n``, and every port of
 a unit is given the delays of a top-level port of its clock domain
-(section 2.1). The layout sets ``SBK_TIME_RESETS=1``, so the reset inputs
-are timed like any other input once the flow has buffered them. Timing is
-signed off at two corners after extraction of the routed wires, as listed
+(section 2.1). The reset inputs are timed as in synthesis (section 2.2).
+Timing is signed off at two corners after extraction of the routed wires, as listed
 below.
 
 .. table:: Layout corners

@@ -142,7 +142,9 @@ marked last, which the wipe discards.
 
 Front-end samples cross into the core domain through an asynchronous FIFO
 with Gray pointers. Both pointers are held at zero until the reset
-handshake of both domains completes. The capture writes eight samples to a
+handshake of both domains completes. The synchronizers into the front-end
+domain are reset from a registered copy of ``fe_rst_n``, one front-end
+cycle after the port. The capture writes eight samples to a
 slot word. A slot belongs to the context that captured it until that
 context releases it. The snapshot store is single-port, and a slot is never
 read while it is capturing.
