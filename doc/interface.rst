@@ -110,7 +110,8 @@ first.
 
 Registers are 32 bits wide at word-aligned byte addresses. Every access
 completes with PREADY, and an access that the engine must refuse completes
-with PSLVERR and changes nothing. Reads of unmapped addresses return 0
+with PSLVERR and changes nothing, except that a refused submission sets
+SUBMIT_STATUS (section 2.6). Reads of unmapped addresses return 0
 without error, and writes to them and to read-only registers are ignored.
 PSTRB and PPROT are ignored, and address bits 1:0 are taken as 0.
 
@@ -122,11 +123,12 @@ returns the register's value in the cycle before PREADY.
    ================================================= =========================
    Access                                            Wait states
    ================================================= =========================
-   Write to a global register                        1
-   Read of a register, write to a context register   2
+   Write outside the context blocks                  1
+   Write to a context block                          2
+   Read of a register or of an unmapped address      2
    Read of the ring window (receiver build)          4
-   CODE_DATA write                                   2 or more, until the code
-                                                     store takes the word
+   CODE_DATA write                                   2, or more while a frame
+                                                     reads the code store
    CAPTURE write                                     2 or more, until the
                                                      ingest answers
    SUBMIT write                                      2 or more, until the
@@ -136,9 +138,15 @@ returns the register's value in the cycle before PREADY.
 A CODE_DATA or CAPTURE write that is refused without asking the unit
 behind it (a code set named by a queued job, a release of a slot named by
 a queued job, a capture into a slot outside the context's partition, any
-capture in the offload build) completes after 1 wait state with PSLVERR,
-and a CODE_DATA write past word 324 completes after 1 wait state and is
-ignored.
+capture in the offload build) completes after 1 wait state with PSLVERR.
+A CODE_DATA write past word 324 completes after 1 wait state and writes
+nothing, and the word address still advances, wrapping from 511 to 0.
+
+The code store is single-port, so a CODE_DATA write waits while a replica
+or noise-code frame reads it. Such a frame is fed to the FFT in one frame
+time (``N/4`` cycles, 8,192 at full size) unless the FFT is held meanwhile
+through the interlock of the unit specification (section 5.2), which
+lengthens the wait by the hold. The whole APB waits with the write.
 
 A SUBMIT write to a context with an ABORT still pending is offered to the
 scheduler only after the scheduler has taken the abort, so an abort never
@@ -175,12 +183,19 @@ The global registers sit at the bottom of the map.
 ID, VERSION and BUILD identify the block and its build. Writing 1 to
 bit ``c`` of CONTROL clears the counters of context ``c`` (RECORD_COUNT,
 SLOT_COUNT, BIN_COUNT, HYPOTHESES and ACCESSES), and an event counted in
-the same cycle counts after the clear. A record is counted in the cycle
-in which its ring write ends, and a CONTROL write whose setup phase is no
-later than that cycle comes first. A clear written while the record's
-write is in flight (in the offload build, until its write response)
-therefore leaves RECORD_COUNT at 1 and the other counters at the record's
-own fields. Bit 8 of CONTROL gates every interrupt output at once.
+the same cycle counts after the clear. Bit 8 of CONTROL gates every
+interrupt output at once.
+
+A ring write ends in the cycle in which the write response is taken
+(BVALID and BREADY high) in the offload build, and in the cycle in which
+the last record word is written into the ring RAM in the receiver build.
+RING_HEAD, RING_ERROR and IRQ_STATUS take the record from the second cycle
+after that end, and the record counters (RECORD_COUNT, BIN_COUNT,
+HYPOTHESES and ACCESSES) from the fourth. A CONTROL clear whose setup phase
+is no later than the cycle after the end comes first, so it leaves
+RECORD_COUNT at 1 and the other record counters at the record's own
+fields. A clear whose setup phase is later comes second and leaves the
+record counters at 0.
 
 A code set is written as 325 words. Words 0 to 319 hold primary chips
 ``32w`` to ``32w + 31`` in bits 0 to 31, words 320 to 323 hold secondary
@@ -233,8 +248,14 @@ capture that is already valid stays valid unless it is named, and a joined
 capture whose valid slot 0 is released goes on into slot 1 as an 11 ms
 capture. An accepted release clears the joined bit.
 
-The front-end count is the number of samples seen on ``fe_valid`` since
-the front-end reset ended.
+The front-end count numbers the samples seen on ``fe_valid`` since the
+front-end reset ended. The first sample present at or after the first
+front-end clock edge that samples ``fe_rst_n`` high is numbered 0.
+
+DROPPED is counted in the front-end domain. It counts the samples seen on
+``fe_valid`` that were not stored because the link was down or the sample
+FIFO was full, so it also counts the samples dropped during a core reset.
+A core reset leaves it, and only the front-end reset clears it (section 5).
 
 A capture fills each named slot with ``SLOT_SAMPLES`` consecutive samples
 (225,280 at full size), and a joined capture fills slot 0 and then slot 1
@@ -270,8 +291,9 @@ Each context ``c`` has a block at ``0x100 + 0x100 c``.
                                       core cycles, 0 for none, reset 0
    0x5C         CODE_PART       RW    [15:0] code sets of the partition,
                                       reset 0xFFFF
-   0x60         SLOT_PART       RW    [1:0] snapshot slots of the partition
-                                      (receiver build), reset 0x3
+   0x60         SLOT_PART       RW    [1:0] snapshot slots of the partition,
+                                      reset 0x3, read-write in both builds
+                                      and used by the receiver build
    0x64         WINDOW_FIRST    RW    [27:0] first 4 KB page of the
                                       partition's AXI window (address bits
                                       39:12, offload build), reset 0
@@ -300,9 +322,17 @@ Each context ``c`` has a block at ``0x100 + 0x100 c``.
 Setup, timeout and partition registers may be written at any time. A
 partition is checked at submission, and SLOT_PART also at a capture write
 (section 2.3). A new weight or priority applies from the next slot
-decision. The counters wrap modulo 2^32, and
-they are cleared by the core reset and by CONTROL. The record counters
-add a record's fields when its ring write ends, whether or not it failed.
+decision. Job numbers count the context's accepted submissions modulo 256,
+from 0 after the core reset.
+
+The counters wrap modulo 2^32, and they are cleared by the core reset and
+by CONTROL. The record counters add a record's fields at the end of its
+ring write as section 2.2 gives it, whether or not the write failed.
+SLOT_COUNT counts every slot that the sequencer takes. A discarded bin is
+run again, and the later bins of its job that the sequencer has already
+taken are cut and counted again when they run. How many are cut depends on
+timing, and it is at most 7, because at most 8 slots of a job are issued
+ahead of its last bin outcome.
 
 An ABORT write completes at once and sets the context's abort request,
 which QUEUE bit 6 shows until the scheduler takes it. Requests of several
@@ -334,9 +364,8 @@ Records are written one at a time, in the order in which the datapath ends
 the jobs except for a parked record (below), so every context's records
 reach its ring in queue order. The queue entry of a job is freed when its
 ring write ends, or when its record is parked. RING_HEAD advances
-when the entry is completely written (in the offload build, at its write
-response), so an entry read after RING_HEAD has moved past it holds the
-new record. The context's interrupt status bit is set at the same time. A context whose ring is full keeps its next record
+once the entry is completely written, at the time given in section 2.2, so
+an entry read after RING_HEAD has moved past it holds the new record. The context's interrupt status bit is set at the same time. A context whose ring is full keeps its next record
 and gets no slot until software advances RING_TAIL, and the other contexts
 go on. The scheduler ends a job only when the context's ring has an entry
 for its record, counting a record being written as holding an entry.
@@ -353,8 +382,9 @@ A write response with an error latches the job number in RING_ERROR, frees
 the queue entry, sets the interrupt status bit and holds the context,
 while RING_HEAD does not advance and the next record goes to the same
 entry. A held context gets no slot and ends no job until software clears
-RING_ERROR by writing 1 to bit 0, which also clears bit 1. A second failed
-write while bit 0 is set keeps the first job number and sets bit 1. Every
+RING_ERROR. Writing 1 to bit 0 clears bits 1:0, and bits 15:8 keep the job
+number until the next failure that finds bit 0 clear. A failed write while
+bit 0 is set keeps the first job number and sets bit 1. Every
 job that ends is thus reported once, by its ring entry or by RING_ERROR,
 even after a full ring.
 
@@ -453,7 +483,10 @@ includes the last bin, the job ends OK. An abort and a timeout in the
 same cycle give ABORTED, and an abort after a timeout has been taken
 leaves TIMEOUT. The ended job's tag is broadcast to every unit, which
 drops its work at frame granularity, so the other contexts' records do
-not change.
+not change. In the offload build reads of the ended job's snapshot can
+still be issued after its record, and their data and errors are
+discarded. No bound on how late such a read can come is given, so software
+must not assume that a snapshot buffer is free once the record is read.
 
 .. table:: Submission status
 
@@ -463,7 +496,8 @@ not change.
    0     ACCEPTED
    1     QUEUE_FULL     Four entries are allocated
    2     BAD_MODE       Mode above 4
-   3     BAD_K          K or B outside the mode's range (section 3.1)
+   3     BAD_K          K or B outside the mode's range (section 3.1), or
+                        ``N_p`` not a multiple of ``N_d`` in dual mode
    4     BAD_WINDOW     log2 W outside 6 to the build's maximum, except in
                         the full-code-space mode
    5     BAD_CODES      A named code set has a secondary length of 0 or
@@ -479,7 +513,8 @@ not change.
    ===== ============== =================================================
 
 Checks are made in the order of the table, and the first failing one is
-reported.
+reported. A refused submission completes with PSLVERR, SUBMIT_STATUS bits
+3:0 take its code and bits 15:8 keep the number of the last accepted job.
 
 2.7 Interrupts
 --------------
@@ -555,8 +590,10 @@ and twice that for a joined snapshot. A snapshot is long enough when::
     start >= 1
     start + ((((K + 1) N_P - 1) r_max) >> 30) + 2 < length
 
-with ``r_max`` the larger of the rate words of the first and last bins. The
-first check of the BAD_RATE line uses the same two rate words.
+with ``r_max`` the larger of the rate words of the first and last bins.
+With a bin count of 0 the last bin's rate word is taken as ``r0``, so
+``r_max`` is ``r0``. The first check of the BAD_RATE line uses the same two
+rate words.
 
 4. Record
 =========
@@ -571,7 +608,7 @@ context.
    ======== ==================================================================
    0        [1:0] context, [15:8] job number, [19:16] status, [23:20] peak
             count, [31:24] retries
-   1        [7:0] bins committed, [15:8] failing bin
+   1        [7:0] bins committed, [15:8] failing bin, 0 in an OK record
    2        Noise mean (float word)
    3        Threshold (float word)
    4        Phases above threshold
@@ -611,7 +648,8 @@ result committed.
 =========
 
 Each reset may be asserted alone at any time. The core reset returns every
-register, queue and unit of the core domain to its reset state and drops
+register, queue and unit of the core domain to its reset state, except
+DROPPED (section 2.3), and drops
 any job in progress without a record, including a parked record and one
 whose ring write has started. From the first core clock edge of the reset
 until it ends, PREADY, RREADY and BREADY stay low and no AXI request is
@@ -643,6 +681,12 @@ accepting a capture that the handshake then aborts.
 A capture request made after the linked bit reads 1 stores no sample from
 before it. The front-end reset changes no register of the core domain
 other than SLOT_STATUS, SLOT0_FIRST, SLOT1_FIRST and DROPPED.
+
+The front-end reset also clears DROPPED. A DROPPED read returns the old
+count until the reset request reaches the core, and 0 from the cycle in
+which the linked bit falls until the cycle before it reads 1 again. From
+then on it returns the samples dropped since the front-end reset ended,
+including those seen on ``fe_valid`` before the link was up.
 
 6. Concurrent requests
 ======================
@@ -684,9 +728,8 @@ order can occur and software must accept both.
    RING_ERROR clear and a       The new failure is latched as the first, with
    failed write                 its job number
    CONTROL clear and a count    The counter holds the new event alone. A
-                                record's event is the last cycle of its ring
-                                write, so a clear whose setup phase is no
-                                later leaves the record's fields alone
+                                record's order against a clear follows from
+                                the end of its ring write (section 2.2)
    SUBMIT and a full queue      QUEUE_FULL with PSLVERR, nothing is queued, and
                                 the queue is unchanged
    SUBMIT after ABORT           The submission waits until the scheduler has

@@ -25,8 +25,11 @@ the work it belongs to.
 
 RAMs are instances of ``sbk_ram_sp`` (single port) or ``sbk_ram_tp`` (one
 read and one write port). Both return read data two cycles after the read
-is issued, and their contents are undefined after reset. Clock gates are
-instances of ``sbk_clock_gate`` and synchronizers of ``sbk_sync``.
+is issued, and their contents are undefined after reset. Synchronizers
+are instances of ``sbk_sync``, and a clock gate must be an instance of
+``sbk_clock_gate``. The gate latches ``en`` OR ``test_en`` while ``clk`` is
+low and drives ``gclk`` as ``clk`` AND the latched value. This release
+instantiates none.
 
 2. Slots and Frames
 ===================
@@ -149,6 +152,15 @@ slot word. A slot belongs to the context that captured it until that
 context releases it. The snapshot store is single-port, and a slot is never
 read while it is capturing.
 
+The front end counts the samples that it drops in Gray code, and the count
+crosses into the core through three flops, one more than the link's reset
+request. The front-end reset clears the count in one step that is not a
+Gray step. To avoid decoding a mix of the old and new bits, the core copy
+reads 0 in every cycle in which the linked bit is low after that reset, and
+it follows the count again from the cycle in which the core links. A sample
+taken across the clear reaches the decode only in that time, because it
+crosses one stage behind the request. A core reset alone leaves the count.
+
 One capture runs at a time. A capture command that arrives while another is
 in progress is refused, whatever its context, and a capture is accepted only
 while the link is open, which the ingest sees one cycle before the linked
@@ -165,7 +177,9 @@ the ingest.
 
 The code-chip store holds 16 code sets written over APB. A replica frame
 reads four samples' chips a cycle with the chip index ``floor(i * 10230 /
-N_P)``, which is a multiply by a constant.
+N_P)``, which is a multiply by a constant. Only elements below ``N_P`` read
+the store. The second half of the frame is zero, so every read stays within
+the 160 rows of the named set.
 
 4.2 Spectrum stores
 -------------------
@@ -244,7 +258,11 @@ that job with that bin or a later one that it holds at the pulse. With
 tag's noise bit is set only together with ``whole_job``. A frame
 already in the FFT finishes under its killed flag and is discarded at the
 output. A source cut short finishes its frame with zeros under the killed
-flag, because frames are atomic. Commands accepted after the pulse are
+flag, because frames are atomic. The feed drops a wipe frame that arrives
+killed, and one that differs from its running live forward frame, which is
+left over from a block command held on its port across the pulse. While the
+running forward frame is killed it takes no wipe data, and a frame at the
+port waits for the next one. Commands accepted after the pulse are
 unaffected. A killed bin counts as read in both interlocks from the pulse
 onward, and the combiner and peak unit drop its results. A bin header of
 killed work that is still waiting at the pulse is withdrawn in the next
@@ -568,10 +586,16 @@ cycle, during which the staged word waits. The writer of the offload build
 computes the entry address, then drives the address and the first data
 beat together and advances each channel on its own handshake, and waits
 for the write response. It issues no write for 4,096 cycles after reset
-and drops any response meanwhile. The counters add a record's 32-bit sums
-over two cycles while its ring write is in flight, low halves first. The
-four record counters commit a record two cycles after its write ends,
-which is the delay of a CONTROL write's clear, and a clear in any cycle up
-to the commit leaves the record's fields alone. The next ring write starts no
-earlier than the cycle after that end, so its sums start from the
-committed counters.
+and drops any response meanwhile.
+
+Either writer raises ``ring_done`` in the cycle after the ring write ends,
+as section 2.2 of the interface specification defines the end, and
+RING_HEAD, RING_ERROR and the interrupt status bit change at the end of
+that cycle. The counters add a record's 32-bit sums over two cycles while
+its ring write is in flight, low halves first, and the four record
+counters commit the record two cycles after ``ring_done``. A CONTROL clear
+takes effect two cycles after the setup phase of its write, so a clear set
+up no later than the cycle after the end takes effect no later than the
+commit and leaves the record's fields alone. The next ring write starts no
+earlier than the commit cycle, so its sums are taken from the committed
+counters.

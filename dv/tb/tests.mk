@@ -31,6 +31,7 @@ $(eval $(call top_test,short_k,ax,short_k,27,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,tie_rule,ax,tie_rule,37,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,dual_short,rx,dual_short,21,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,reset_capture,rx,reset_capture,22,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,reset_dropped,rx,reset_dropped,65,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,joined_capture,rx,joined_capture,26,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,capture_overlap,rx,capture_overlap,63,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,capture_partition,rx,capture_partition,64,SBK_LAYOUT_SIZE))
@@ -175,6 +176,10 @@ $(eval $(call top_test,full_space_mixed,ax,full_space_mixed,53,SBK_LAYOUT_SIZE))
 # The job that the gate netlists run, here on the RTL with the monitors
 $(eval $(call top_test,netlist_job,ax,netlist_job,63,SBK_LAYOUT_SIZE))
 $(eval $(call top_test,netlist_job,rx,netlist_job,64,SBK_LAYOUT_SIZE))
+
+# Pilot, data, noise and dual jobs on the highest code set
+$(eval $(call top_test,last_code_set,ax,last_code_set,171,SBK_LAYOUT_SIZE))
+$(eval $(call top_test,last_code_set,rx,last_code_set,172,SBK_LAYOUT_SIZE))
 
 # Window writes and full-code-space headers held behind the previous bin
 $(eval $(call top_test,interlock_window,ax,interlock_window,131,SBK_LAYOUT_SIZE))
