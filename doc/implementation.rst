@@ -147,10 +147,10 @@ constraint. The units stay apart in the netlist so that cells and area are
 counted by instance. So does the parked-record store ``u_regs/u_park``, a
 part of ``u_regs`` that is counted but not timed apart.
 
-One build takes about eight minutes of processor time on eight threads and
-up to 3.3 GB of memory (``results.rpt``). The hold timing of one netlist
+One build took about four minutes of processor time on eight threads and
+up to 3.5 GB of memory (``results.rpt``). The hold timing of one netlist
 needs some 5 GB and runs mostly on one thread. On a shared machine,
-``make -j2 synth`` took 40 minutes in all.
+``make -j2 synth`` took 8 minutes in all.
 
 The files of each build are listed below.
 
@@ -195,32 +195,39 @@ netlist as written, with ideal clocks and before any buffering or sizing,
 so it overstates a miss wherever a small cell drives a large load. The
 estimate moves by some tens of picoseconds between runs after small changes
 of the RTL, and the netlist slack by up to 150 ps, because any change of
-the text draws the cells anew. All figures below were measured by ``make
-synth`` at the full size, with the synthesis aim and the RTL of this
-revision.
+the text draws the cells anew. The figures of sections 4.1 to 4.4, 4.6 and
+4.7 were measured by one run of ``make synth`` at the full size, with the
+synthesis aim of 0.85 and the resets timed, on revision ``fed8c2c``, whose
+RTL is that of this revision. Section 4.5 gives earlier runs, each with
+the RTL that it ran on.
 
 .. table:: Synthesis totals at the slow corner
 
    ============================== ============ ============ ===============
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
-   Cells, macros included         885,340      879,717      ``make synth``
-   Registers                      175,404      175,892      ``make synth``
-   Area, um2                      664,977      476,442      ``make synth``
+   Cells, macros included         879,212      888,736      ``make synth``
+   Registers                      175,452      175,906      ``make synth``
+   Area, um2                      664,355      477,059      ``make synth``
    Macros                         278          222          ``make synth``
-   Setup slack, estimate, ps      +112         +104         ``make synth``
-   Worst slack, netlist, ps       +80.7        +48.3        ``make synth``
+   Setup slack, estimate, ps      +219         +156         ``make synth``
+   Worst slack, netlist, ps       +43.7        +36.9        ``make synth``
    Total negative slack, netlist  0 ps         0 ps         ``make synth``
    Failing endpoints, netlist     0            0            ``make synth``
+   Worst from core_rst_n, ps      +91.6        +129.2       ``make synth``
+   Worst from fe_rst_n, ps        +33,517.3    none         ``make synth``
    ============================== ============ ============ ===============
 
 Both netlists meet the clock, and no endpoint of either lies within 20 ps
-of the limit. The latest netlist path of the receiver build is a partial
-product of a squaring lane of ``u_comb`` stage 2 (``magnitude`` to
-``partials``), and that of the offload build a twiddle product of FFT stage
-7 (``real_mag_q`` to ``partial_q``). Section 4.5 gives the fixes and the
-runs that led here. Hold is timed at the fast corner and given in section
-4.7.
+of the limit. The latest netlist path of each build is a twiddle product
+of the FFT (``imag_mag_q`` to ``partial_q``), in stage 7 of the receiver
+build and stage 5 of the offload build. The reset figures are netlist
+slacks of the paths from the reset ports (``paths_resets.rpt``). The
+latest path from ``core_rst_n`` ends in ``u_xmul/u_interlock``
+(receiver) and in ``u_comb/u_order`` (offload), and the estimate puts the
+latest reset path of the two builds at +305.5 ps and +311.7 ps. Section
+4.5 gives the fixes and the runs that led here. Hold is timed at the fast
+corner and given in section 4.7.
 
 4.2 Units
 ---------
@@ -236,14 +243,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  6,212    1,354     188,681    865        56     +270.1   23
-   u_wipe    36,829   7,676     5,365      5,365      0      +94.5    25
-   u_fft     231,564  30,785    85,514     30,133     91     +83.7    29
-   u_xmul    65,127   15,794    231,085    9,559      84     +142.9   21
-   u_comb    459,992  101,064   140,416    68,936     36     +80.7    25
-   u_peak    37,111   7,258     5,151      5,151      0      +193.0   26
-   u_sched   18,573   4,592     3,289      2,712      7      +138.9   22
-   u_regs    29,766   6,881     5,465      4,089      4      +218.7   22
+   u_ingest  6,351    1,388     188,704    888        56     +282.8   23
+   u_wipe    37,086   7,676     5,393      5,393      0      +103.8   20
+   u_fft     234,734  30,785    85,804     30,422     91     +43.7    22
+   u_xmul    65,360   15,785    231,102    9,576      84     +91.6    15
+   u_comb    450,009  101,064   139,425    67,945     36     +76.0    24
+   u_peak    36,786   7,258     5,122      5,122      0      +147.4   22
+   u_sched   18,898   4,615     3,317      2,741      7      +142.7   20
+   u_regs    29,800   6,881     5,476      4,100      4      +200.8   11
    ========= ======== ========= ========== ========== ====== ======== =====
 
 .. table:: Units, offload build (``make synth``)
@@ -251,14 +258,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  4,833    1,087     1,761      661        4      +167.1   35
-   u_wipe    36,708   7,756     5,368      5,368      0      +66.6    22
-   u_fft     237,375  30,785    86,198     30,816     91     +48.3    24
-   u_xmul    64,812   15,910    231,097    9,570      84     +69.1    22
-   u_comb    446,354  101,064   138,989    67,509     36     +54.3    27
-   u_peak    37,608   7,258     5,191      5,191      0      +123.0   26
-   u_sched   21,182   4,962     3,606      3,029      7      +114.8   25
-   u_regs    30,564   7,070     4,213      4,213      0      +149.0   25
+   u_ingest  4,792    1,087     1,759      658        4      +192.1   32
+   u_wipe    36,533   7,756     5,356      5,356      0      +115.9   25
+   u_fft     239,770  30,785    86,383     31,001     91     +36.9    27
+   u_xmul    65,297   15,901    231,129    9,603      84     +126.5   23
+   u_comb    453,522  101,064   139,481    68,001     36     +112.3   23
+   u_peak    36,969   7,258     5,120      5,120      0      +128.7   26
+   u_sched   21,010   4,985     3,602      3,025      7      +138.5   12
+   u_regs    30,554   7,070     4,209      4,209      0      +178.5   23
    ========= ======== ========= ========== ========== ====== ======== =====
 
 4.3 Macros
@@ -291,14 +298,14 @@ slacks there are 250 ps lower.
    ======== ========= ====== ================================================
    Build    Slack ps  Depth  From and to
    ======== ========= ====== ================================================
-   Receiver +112      26     u_fft/g_stage[12] rotation (out_data) to
+   Receiver +219      25     u_fft/u_frames input data (in_data_q) to
+                             u_fft/g_stage[0] delay line (tail_overflow_q)
+   Receiver +226      25     u_fft/g_stage[12] rotation (out_data) to
                              u_fft/g_stage[13] crossing (out_beat)
-   Receiver +125      28     u_fft/g_stage[12] rotation (out_data) to
-                             u_fft/g_stage[13] crossing (out_data)
-   Offload  +104      28     u_comb/u_stage2.part_aligned to
-                             u_comb/u_stage2.trial_value
-   Offload  +120      24     u_fft/g_stage[13] twiddle (out_data) to
-                             u_fft/g_stage[14] crossing (out_beat)
+   Offload  +156      26     u_peak/s1_item[166] to
+                             u_peak/s2_neighbor[1]
+   Offload  +156      26     u_peak/s1_item[167] to
+                             u_peak/s2_neighbor[3]
    ======== ========= ====== ================================================
 
 4.5 Timing Fixes and Remaining Misses
@@ -367,6 +374,11 @@ of the RTL for timing are:
   of the statistic word, so the receiver netlist missed by 27.5 ps on
   72 endpoints of three squaring lanes (``length_q`` to ``stat``, ``make
   synth`` before the change). The results and the latency are unchanged.
+* The synchronizers into the front-end domain take ``fe_rst_n`` through a
+  register (section 2.2). Once the resets were timed, the receiver
+  estimate missed by 1,983 ps on ``fe_rst_n`` into their first stages, and
+  synthesis then aimed at a longer period for the whole build, which put
+  the receiver netlist at +18.5 ps.
 
 A change that took the butterfly's rounding one into its add as a carry
 was measured and taken back: it put the schedule bit, read by slot from
@@ -397,6 +409,9 @@ text and so drew the cells anew.
    Merged RTL, 0.9             +43.7      +171       +13.3      +143
    With both fixes, 0.9        +25.4      +161       \-33.9     +49
    With both fixes, 0.85       +80.7      +112       +48.3      +104
+   Resets timed, 0.85          +18.5      \-1,983    +72.0      +179
+   Registered fe_rst_n, 0.85   +102.0     +69        not run    not run
+   Sign-off RTL, 0.85          +43.7      +219       +36.9      +156
    =========================== ========== ========== ========== ==========
 
 On the merged RTL, both netlists met the clock. The spectrum
@@ -409,12 +424,22 @@ twiddle products of the FFT (+14.1 ps). With the two fixes at the aim of
 The offload netlist then missed by 33.9 ps at a twiddle product of FFT
 stage 11 (``real_mag_q`` to ``partial_q``) and by 1.1 ps at a Farrow stage
 of ``u_wipe``, both outside the changed units. The aim of 0.85 (section 3)
-was taken for that reason. With it, both netlists meet the clock, the
+was taken for that reason. With it, both netlists met the clock, the
 receiver at a squaring lane of stage 2 and the offload build at a twiddle
-product of FFT stage 7, and no endpoint of either build lies within 20 ps
-of the limit. The digit pieces of the spectrum multiplier are at +142.9 ps
-(receiver) and +69.1 ps (offload), and the squaring lanes at +80.7 ps and
-+96.7 ps.
+product of FFT stage 7. The digit pieces of the spectrum multiplier were at
++142.9 ps (receiver) and +69.1 ps (offload), and the squaring lanes at
++80.7 ps and +96.7 ps.
+
+The last three rows were run with the resets timed. The first of them ran
+on revision ``cd95dd4``, before the registered front-end reset, and the
+second on the receiver build alone, on revision ``16349bd``. The sign-off
+row is the run of sections 4.1 to 4.4 (revision ``fed8c2c``), which holds
+the priority changes of the scheduler, the FFT frame module, the split
+combiner stages, the feed and code-store fixes of the spectrum multiplier
+and the DROPPED crossing. Its latest netlist paths are twiddle products of
+the FFT in both builds. The digit pieces of the spectrum multiplier are at
++107.2 ps (receiver) and +126.5 ps (offload), and the squaring lanes of
+``u_comb`` at +76.0 ps (a full-code-space lane) and +114.3 ps.
 
 4.6 Parked Records
 ------------------
@@ -429,9 +454,9 @@ synthesis keeps 2,948 as registers. Their figures are given below.
    ============================== ============ ============
    Figure                         Receiver     Offload
    ============================== ============ ============
-   Cells                          10,968       11,001
+   Cells                          10,980       11,001
    Registers                      2,948        2,948
-   Area, um2                      1,559.7      1,565.7
+   Area, um2                      1,560.6      1,564.2
    Register area, um2             859.6        859.6
    ============================== ============ ============
 
@@ -454,11 +479,12 @@ are listed below.
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
    Worst hold slack, ps           \-19.6       \-23.5       ``make synth``
-   Total negative hold slack, ps  \-20,247     \-24,644     ``make synth``
-   Failing hold endpoints         1,903        2,155        ``make synth``
+   Total negative hold slack, ps  \-20,645     \-24,521     ``make synth``
+   Failing hold endpoints         1,898        2,147        ``make synth``
    Worst into flip-flops, ps      +11.7        +11.7        ``make synth``
-   Worst into macro inputs, ps    \-11.5       \-11.9       ``make synth``
-   Worst from inputs, ps          +79.6        +36.7        ``make synth``
+   Worst into macro inputs, ps    \-12.1       \-11.5       ``make synth``
+   Worst from inputs, ps          +74.3        +36.7        ``make synth``
+   Worst from reset inputs, ps    +74.3        +69.3        ``make synth``
    Worst to outputs, ps           \-19.6       \-23.5       ``make synth``
    ============================== ============ ============ ===============
 
