@@ -131,7 +131,7 @@ aim of the layout estimate to 0.85. The synthesis tool spends every
 picosecond that its estimate leaves spare on area, with ripple adders and
 array multipliers, so at the full period every such stage meets the
 estimate exactly and misses the clock by 100 to 150 ps in the netlist as
-written, which has no buffering or sizing yet. An extra pipeline stage
+written, which has no sizing or repair yet. An extra pipeline stage
 alone therefore buys area and little slack. With an aim of 0.9, the
 multipliers behind heavily loaded operand registers missed by up to 36 ps
 in one build or the other, and which of them missed changed with every
@@ -191,8 +191,10 @@ The files of each build are listed below.
 
 Two slack figures are given. The estimate includes the buffering, sizing,
 wires and clock tree that layout adds. The netlist slack is timed on the
-netlist as written, with ideal clocks and before any buffering or sizing,
-so it overstates a miss wherever a small cell drives a large load. The
+netlist as written, with ideal clocks and before the sizing and repair of
+layout, so it overstates a miss wherever a small cell drives a large load.
+Its only buffers are the trees that synthesis builds at signals with eight
+or more data pins (section 2.2). The
 estimate moves by some tens of picoseconds between runs after small changes
 of the RTL, and the netlist slack by up to 150 ps, because any change of
 the text draws the cells anew. The figures of sections 4.1 to 4.4, 4.6 and
@@ -465,7 +467,7 @@ synthesis keeps 2,948 as registers. Their figures are given below.
 
 Hold is timed on the netlists of section 4.1 at the fast corner (FF) with
 the 10 ps hold uncertainty and the port delays of ``syn/sbk.sdc``. The
-clocks are ideal and the netlist has no buffering yet, so a hold slack
+clocks are ideal and the netlist has no hold repair yet, so a hold slack
 here is the fastest path from a clock edge (the clock-to-output delay and
 the logic that follows) less the hold time of the endpoint and the
 uncertainty, with no clock skew. The figure tells which paths layout must
