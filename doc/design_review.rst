@@ -886,8 +886,9 @@ known issues of the README.
        if it is left over, drops it. The multiplier checker asserts that
        no unmarked first wipe beat is consumed while the running frame is
        killed.
-     - ``top_ax_hang_random_s21``, ``_s1`` and ``_s27`` (hang before the
-       fix), ``top_ax_hang_random_s26`` and ``top_ax_hang_random``
+     - ``top_ax_abort_pair_full_rate``, ``top_ax_hang_random_s21``,
+       ``_s1`` and ``_s27`` (hang before the fix),
+       ``top_ax_hang_random_s26`` and ``top_ax_hang_random``
    * - R9-2
      - A replica frame read the code-chip store for its zero half too, so
        the row ran past the named set's 160 rows. Set 15 then addressed

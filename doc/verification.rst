@@ -546,6 +546,8 @@ software reads it from its result ring.
      - top_ax_starved_kill, top_ax_full_rate_kill (abort from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
    * - Random aborts, timeouts and read errors with another context's job submitted close to the kill, under random weights, priority bits and read latency up to 600 cycles, every record bit-exact and no job left without a record
      - top_ax_hang_random (30 rounds), top_ax_hang_random_s21, _s1, _s27 and _s26 (seeds whose starting job's first wipe frame reaches the multiplier feed while it fills a killed frame)
+   * - Aborts of two contexts in consecutive APB transfers inside a forward frame fed at full rate, with a third context's job submitted 70 cycles later, every record bit-exact and no job left without a record
+     - top_ax_abort_pair_full_rate (aborts from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
    * - Timeout behind a full ring, against an abort and while held
      - top_ax_timeout_cases
    * - Abort, timeout and read error before the noise pass commits, records word for word

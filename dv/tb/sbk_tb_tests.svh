@@ -152,6 +152,7 @@ class sbk_test_runner;
       "kill_before_start": test_kill_before_start();
       "starved_kill": test_starved_kill();
       "hang_random": test_hang_random();
+      "abort_pair_full_rate": test_abort_pair_full_rate();
       "false_alarm":     test_false_alarm();
       "boundary_idle_one": test_boundary_idle(1);
       "boundary_idle_four": test_boundary_idle(4);

@@ -574,3 +574,103 @@
 
     foreach (hangs[h]) `SBK_ERROR(("hang_random: no record in round %0d", hangs[h]));
   endtask
+
+  // ===========================================================================
+  // Two aborts inside a full-rate forward frame
+  // ===========================================================================
+
+  // Context 0's one-bin pilot job reads its snapshot at a short fixed
+  // latency, so the forward frame of its noise pass is fed at full rate.
+  // Context 1's one-bin pilot job is submitted at the victim's first read
+  // burst. Both contexts are aborted in consecutive APB transfers while that
+  // frame is fed, and a one-bin pilot job of context 2 is submitted 70 cycles
+  // after the second ABORT. Each round replays the three jobs with the
+  // aborts one step later. Every record is compared with the model, and a
+  // job with no record within the limit is a hang.
+  //
+  // The aborts give three kill pulses, and the multiplier takes no FFT output
+  // beat in a kill cycle. The FFT input therefore stalls while the killed
+  // frame is filled with zeros, and the fill ends a cycle after the wipe's
+  // own killed frame, with context 2's first forward frame already waiting.
+  task automatic test_abort_pair_full_rate();
+    sbk_job          victim;
+    sbk_job          second;
+    sbk_job          starter;
+    sbk_job          jobs[$];
+    int              first_delay;
+    int              last_delay;
+    int              step;
+    int              gap;
+    int              latency;
+    int              hangs[$];
+    bit [39:0]       low;
+    bit [39:0]       high;
+    longint unsigned victim_read;
+    longint unsigned setup[2];
+    longint unsigned submitted;
+    bit              hung;
+
+    if (!offload) $fatal(1, "abort_pair_full_rate runs in the offload build");
+    if (!$value$plusargs("SBK_KILL_FIRST=%d", first_delay)) first_delay = 1100;
+    if (!$value$plusargs("SBK_KILL_LAST=%d", last_delay)) last_delay = 1900;
+    if (!$value$plusargs("SBK_KILL_STEP=%d", step)) step = 100;
+    if (!$value$plusargs("SBK_SUBMIT_GAP=%d", gap)) gap = 70;
+    fixed_axi_timing();
+    if (!$value$plusargs("SBK_READ_LATENCY=%d", latency)) begin
+      env.axi.min_latency = 20;
+      env.axi.max_latency = 20;
+    end
+    flat_contexts();
+
+    victim  = short_job("pair_rate_victim", 0, 1, 1, 1'b1);
+    second  = short_job("pair_rate_second", 1, 1, 1, 1'b1);
+    starter = short_job("pair_rate_starter", 2, 1, 1, 1'b1);
+    low     = {victim.cfg.base[39:8], 8'h00};
+    high    = victim.cfg.base + 40'(victim.cfg.length);
+
+    for (int delay = first_delay; delay <= last_delay; delay += step) begin
+      jobs.delete();
+      jobs.push_back(replay_job($sformatf("pair_rate_%0d_victim", delay), victim));
+      jobs.push_back(replay_job($sformatf("pair_rate_%0d_second", delay), second));
+      jobs.push_back(replay_job($sformatf("pair_rate_%0d_starter", delay), starter));
+      jobs[0].end_status     = STATUS_ABORTED;
+      jobs[1].end_status     = STATUS_ABORTED;
+
+      // victim, then the second job at its first read burst
+      fork
+        watch_first_read(low, high, 64'(HANG_LIMIT));
+      join_none
+      env.write_descriptor(2, jobs[2].cfg);
+      env.submit_job(jobs[0]);
+      while (first_read == 0) @(posedge env.sys.core_clk);
+      victim_read = first_read;
+      env.submit_job(jobs[1]);
+
+      // two aborts, then the starter
+      wait_until(victim_read + longint'(delay));
+      abort_now(0, setup[0]);
+      abort_now(1, setup[1]);
+      wait_until(setup[1] + longint'(gap));
+      submit_staged(jobs[2], submitted);
+      wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
+
+      $display("[%0t] abort_pair_full_rate: ABORT setups %0d and %0d cycles after the victim's first read, starter SUBMIT %0d after the second%s",
+               $time, longint'(setup[0]) - longint'(victim_read), longint'(setup[1]) - longint'(victim_read),
+               longint'(submitted) - longint'(setup[1]), hung ? ", no record" : "");
+      if (hung) begin
+        hangs.push_back(delay);
+        show_timeline(setup[0] - 200, setup[0] + 3000);
+      end else begin
+        foreach (jobs[j])
+          if (!jobs[j].matched)
+            `SBK_ERROR(("abort_pair_full_rate: delay %0d, record of %s differs from the model", delay, jobs[j].name));
+        if (jobs[2].got[0][19:16] != STATUS_OK)
+          `SBK_ERROR(("abort_pair_full_rate: delay %0d, the starting job ended with status %0d", delay,
+                      jobs[2].got[0][19:16]));
+      end
+      checks++;
+    end
+
+    foreach (hangs[h])
+      `SBK_ERROR(("abort_pair_full_rate: no record with the ABORTs %0d cycles after the victim's first read", hangs[h]));
+  endtask

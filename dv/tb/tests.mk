@@ -171,6 +171,11 @@ $(eval $(call top_test,hang_random_s1,ax,hang_random,1,SBK_LAYOUT_SIZE,+SBK_ROUN
 $(eval $(call top_test,hang_random_s27,ax,hang_random,27,SBK_LAYOUT_SIZE,+SBK_ROUNDS=2))
 $(eval $(call top_test,hang_random_s26,ax,hang_random,26,SBK_LAYOUT_SIZE,+SBK_ROUNDS=10))
 
+# Aborts of two contexts inside a forward frame fed at full rate, from 1,100
+# to 1,900 cycles after the victim's first read burst, with a third
+# context's job submitted 70 cycles after the second
+$(eval $(call top_test,abort_pair_full_rate,ax,abort_pair_full_rate,177,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=3000000))
+
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
