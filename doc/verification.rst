@@ -490,6 +490,8 @@ software reads it from its result ring.
      - top_ax_priority_early_turn
    * - Use case 3: isolation under abort, timeout, read error and retries, other contexts equal to solo runs
      - top_ax_isolation_abort, top_rx_isolation_abort, top_ax_isolation_timeout, top_rx_isolation_timeout, top_ax_isolation_axi_error, top_ax_sched_abort, top_ax_sched_timeout, top_ax_sched_mix, top_ax_sched_random, top_rx_sched_isolation
+   * - Read error on a preempted bin, ignored and taken again when the bin runs
+     - top_ax_sched_random_s110, top_ax_sched_random_s115
    * - Overflow retry in one context, others untouched
      - top_ax_overflow_isolation
    * - Partitions and the new modes' submission limits
@@ -538,6 +540,14 @@ software reads it from its result ring.
      - top_ax_kill_offsets, _mid, _wide and _far (0 to 12 every cycle, 13 to 23 every second cycle, 32 to 200 every 16), top_ax_kill_offsets_sweep_0 to _7 (acceptance, every cycle)
    * - Priority arrival at every cycle around a discard in the discarding context, its kill landing up to the discard
      - top_ax_kill_own_context (every third cycle from 36 before the discard to 3 after), top_ax_kill_own_context_sweep (acceptance, every cycle to 4 after)
+   * - Aborts of two contexts as a third context's job starts, and an abort, timeout or read error of one context against another context's job start, every record bit-exact and no job left without a record
+     - top_ax_abort_pair_start, top_ax_kill_before_start, top_ax_timeout_before_start, top_ax_axi_error_before_start (every cycle from 40 before the kill to 60 after), top_ax_abort_before_start_sweep_0 to _3 and the same for timeout and axi_error (acceptance, every cycle from 200 before to 1,199 after)
+   * - Abort inside a forward frame starved of snapshot reads, or fed at full rate, with another context's job queued behind it, both records bit-exact and no job left without a record
+     - top_ax_starved_kill, top_ax_full_rate_kill (abort from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
+   * - Random aborts, timeouts and read errors with another context's job submitted close to the kill, under random weights, priority bits and read latency up to 600 cycles, every record bit-exact and no job left without a record
+     - top_ax_hang_random (30 rounds), top_ax_hang_random_s21, _s1, _s27 and _s26 (seeds whose starting job's first wipe frame reaches the multiplier feed while it fills a killed frame)
+   * - Aborts of two contexts in consecutive APB transfers inside a forward frame fed at full rate, with a third context's job submitted 70 cycles later, every record bit-exact and no job left without a record
+     - top_ax_abort_pair_full_rate (aborts from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
    * - Timeout behind a full ring, against an abort and while held
      - top_ax_timeout_cases
    * - Abort, timeout and read error before the noise pass commits, records word for word

@@ -114,12 +114,11 @@ Each figure names the make target that measured it. `make acceptance`
 figures were measured by the named test alone
 (`make SBK_ACCEPTANCE=1 test-NAME`). The `make acceptance` figures were
 measured on earlier revisions, before the slot numbers and the early turn.
-The `make synth` figures were measured on an earlier revision, before
-the priority changes of the scheduler, the FFT frame module and the split
-of the combiner stages. The layouts, their proofs and the netlist tests
-were measured on the RTL and constraints of this revision. The two-core CI
-run was measured on an earlier revision as its row says, and the other
-figures on this revision.
+The `make synth` figures were measured on revision `fed8c2c`, whose RTL
+is that of this revision, with the resets timed. The layouts, their
+proofs and the netlist tests were measured on the RTL and constraints of
+this revision. The two-core CI run was measured on an earlier revision
+as its row says, and the other figures on this revision.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
@@ -156,9 +155,10 @@ figures on this revision.
 | Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit; of 169 runs only the three known failures fail | 90 % lines, 90 % branches, every point hit |
 | `.ci/run` in a clean clone, two cores (`taskset -c 0,1 bash .ci/run`), with the coverage runs of a small machine | `.ci/run` | 101.9 minutes, on the revision before the priority tests, the combiner split and the smaller set of unit coverage models | 100 minutes |
 | `.ci/run` in a clean clone with six of the eight cores (`nproc` 6), every coverage run | `.ci/run` | 65.6 minutes, with two cores taken by other work | half an hour |
-| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before buffering and sizing | `make synth` | receiver +112 ps and +80.7 ps, offload +104 ps and +48.3 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
-| Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
-| Park registers of the rings | `make synth` | 2,948 registers, 1,560 um2 (receiver), 1,566 um2 (offload) | none stated |
+| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before the sizing and repair of layout | `make synth` | receiver +219 ps and +43.7 ps, offload +156 ps and +36.9 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
+| Reset paths in the same netlists, slow corner | `make synth` | core_rst_n +91.6 ps (receiver) and +129.2 ps (offload), fe_rst_n +33,517.3 ps | 600 MHz |
+| Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops, +74.3 ps (receiver) and +69.3 ps (offload) from the reset inputs; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
+| Park registers of the rings | `make synth` | 2,948 registers, 1,561 um2 (receiver), 1,564 um2 (offload) | none stated |
 | Layout at the layout size (N = 4,096, W = 256), WC and BC corners: 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), the FFT whole at N = 16 and its stage, rotation, twiddle and frame modules at N = 4,096 (24 layouts), the 7 parts of the spectrum multiplier, 6 parts of the combiner, its squaring and float lane modules, its accumulation-lane, slot and trial-lane blocks, and stage 1 of the combiner around its blocks (52 layouts) | `make pnr` (`pnr-UNIT`, `pnr-report-UNIT`) | every net routed, 0 router DRC violations, worst hold +11.7 ps (FFT stage 0, BC), worst setup +63.7 ps (receiver ingest, WC) but for stage 1 of the combiner at -25.4 ps (WC); stage 2 of the combiner around its blocks not routed; see `doc/implementation.rst` section 5 | 600 MHz, no violation (missed by the combiner stages, see Known Issues) |
 | The same 52 routed netlists against their RTL | `make pnr` (`pnr-eq-UNIT`) | all equal | equal |
 | Whole-build netlists at the layout size: reset from X with every control output known, global registers read back, and one pilot job (L5 pilot code, K = 2, one bin, W = 64) whose record equals the model | `make pnr-netlist` (`pnr-sim-reset-BUILD`, `pnr-sim-job-BUILD`) | reset: pass on both; job: offload pass from X in four states (70 s), receiver pass in the compiled two-state mode (1,791 s with its build); see `doc/verification.rst` section 9 | pass |
@@ -201,8 +201,8 @@ Simulation uses the project's own behavioural models of the macros in
 
 | Item | Reason |
 |------|--------|
-| Netlist timing margin | `make synth` meets 600 MHz in both builds (netlist +80.7 ps receiver, +48.3 ps offload) with synthesis aiming at 85 % of the period. At 90 % the offload netlist missed by 33.9 ps at an FFT twiddle product, and the netlist slack moves by up to 150 ps between runs after unrelated text changes (`doc/implementation.rst` section 4.5). The figures were taken before the last scheduler and receiver-capture changes, which touch a few gates of `u_sched` and `u_ingest` |
-| Hold before layout | On the full-size netlists with ideal clocks, 1,903 (receiver) and 2,155 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
+| Netlist timing margin | `make synth` meets 600 MHz in both builds (netlist +43.7 ps receiver, +36.9 ps offload, resets included) with synthesis aiming at 85 % of the period. At 90 % the offload netlist missed by 33.9 ps at an FFT twiddle product, and the netlist slack moves by up to 150 ps between runs after unrelated text changes (`doc/implementation.rst` section 4.5) |
+| Hold before layout | On the full-size netlists with ideal clocks, 1,898 (receiver) and 2,147 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
 | Combiner stages not laid out | Stage 2 of the combiner around its 80 blocks (15,426 cells) is not routed. After its clock tree, setup was 1,159 ps and hold 728 ps short on block-to-block paths across a 645 um die, because a trial lane adds the sums of slot i / 4 in its first stage and the blocks are not placed by that pairing. A run with the ports on a virtual clock that follows the tree also fell short and did not route. Stage 1 around its 64 blocks is routed and meets hold, but misses WC setup by 25.4 ps on an input path that carries hold delay cells, because its 452 um die has a clock tree of about 400 ps against ideal-clock port delays (`doc/implementation.rst` section 5.3). Both stages are pin-bound (about 13,000 pins each) |
 | Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between stage 1 of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or slot module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
 | Equivalence settings | Thirty of the 52 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
@@ -217,6 +217,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill every third cycle from 36 cycles before to 3 after the discard (every cycle to 4 after in `top_ax_kill_own_context_sweep` of `make acceptance`). An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
 | Sequencer waits reached by one test each | The window interlock holds a write only when the combiner reads slower than 12 cycles a phase at W = 256, which `top_ax_interlock_window` alone reaches. The full-code-space header wait is backed twice, because the combiner takes a full-code-space header only while no such bin is open and the read count stays 0 while one is. Removing the header wait alone leaves every record bit-exact and is reported only by `assert_header_after_read_all`, and `assert_full_write_alone`, which stands where the interlock's full-code-space term was, fires only when all three holds are removed |
 | Capture rule checks | The one core cycle in which a front-end reset request has arrived but the link still reads as linked is checked only by the slot proof and an assertion, and the one wait state of a capture refused for its partition is documented but not measured by a test (`doc/design_review.rst` section 9) |
+| Snapshot reads after a kill | A block command that waits on the wipe's command port when a kill names its job is still taken as live work, so reads of an ended job's snapshot can follow its record with no bound while the engine is idle, and a bin cut by a priority kill went on being read for about 6,200 cycles in `top_ax_sched_random_s110`. Their data and errors are discarded and no record changes, but software cannot tell from the record when a snapshot buffer is free (`doc/design_review.rst` R9-6) |
 | Core reset in a ring write | The AXI burst is left with fewer than 8 data beats, so the write interconnect must be reset with the core (`doc/interface.rst` section 5) |
 | Proof depth | The AXI reader's beat order is bounded at 28 cycles, because its induction with the sample-accounting invariants does not finish in the proof's time limit. The ring proofs assume records reach the registers in job order per context and compare word 0 of each entry only, and the slot proof cuts the link state, so the rule that a slot is never read while capturing is not proved (`doc/verification.rst` section 7.3) |
 | Port delay budgets | The input and output delays in `syn/sbk.sdc` are assumptions, not figures from the system. The unit layouts take the top-level port shares on unit ports |
