@@ -808,7 +808,7 @@ both builds are covered but for that part.
    peak             36,264   40,272   0      5,808    +258.9 +52.9  +738.4 +16.6  all 41,187 0
    ax-sched         21,074   25,623   6      4,102    +257.4 +44.6  +460.0 +14.7  all 27,751 0
    rx-sched         20,586   24,041   6      3,924    +274.5 +44.1  +480.8 +15.1  all 26,152 0
-   rx-ingest        7,863    10,743   56     21,965   +63.7  +48.5  +382.0 +16.5  all 14,495 0
+   rx-ingest        7,865    11,884   56     22,019   +182.9 +46.1  +433.8 +15.6  all 15,647 0
    rx-regs          32,248   40,591   4      6,670    +210.4 +45.2  +478.6 +12.9  all 41,912 0
    ax-regs          32,843   42,383   0      5,422    +246.3 +53.9  +479.7 +20.0  all 43,552 0
    fft              24,481   26,196   0      3,490    +294.3 +39.9  +529.3 +16.7  all 28,384 0
@@ -862,7 +862,7 @@ at the fast corner (BC) is the smallest figure of every unit but
 ``xmul-window``, ``fft-frames`` and ``comb-stage1-rest``, at 12 to 34 ps
 beyond the 10 ps hold uncertainty of the clock. The slacks of
 ``rx-ingest`` are the worst over its three path groups (``core_clk``,
-``fe_clk`` and the maximum delay between the clocks, which has 1,349.5 ps
+``fe_clk`` and the maximum delay between the clocks, which has 1,384.5 ps
 to spare at WC). Five layouts grow past 40,000 cells in layout
 (``peak``, ``rx-regs``, ``ax-regs``, ``xmul-feed`` and
 ``comb-stage1-rest``) through buffers and repair, from fewer than 40,000
@@ -871,14 +871,8 @@ in synthesis. Of the FFT layouts at N = 4,096, the smallest setup slack is
 (``fft-stage0`` at BC).
 
 Apart from the combiner stages, the smallest setup slack is that of
-``rx-ingest`` at WC, +63.7 ps, on a path from the input ``kill.tag`` to
-the count ``remaining`` of the slot read-out (``u_read``). On the previous
-revision, whose synthesis excepted the resets, the same target gave
-+232.3 ps. With the resets timed, the layout estimate of synthesis holds
-the path from ``fe_rst_n`` into the first stage of the synchronizer
-``u_fifo.u_read_to_fe`` to the crossing limit of one core period and
-misses it by 1,972 ps, so synthesis aims at a longer clock for the whole
-unit. The routed layout meets that path.
+``xmul-spectrum`` at WC, +78.3 ps, on a path from the input ``wr_data`` to
+a register of the magnitude pipeline (``abs_value``).
 
 ``comb-planes`` takes the address and write data of its 40 RAMs straight
 from its inputs, so about 2,900 macro pins need hold delay. In a first run
@@ -1029,7 +1023,7 @@ layout.
 ----------------------
 
 ``make pnr-sim`` runs the top-level testbench on the netlists of
-``pnr-synth-top-ax`` and ``pnr-synth-top-rx`` (818,386 and 841,544 cells),
+``pnr-synth-top-ax`` and ``pnr-synth-top-rx`` (818,386 and 813,295 cells),
 with the ASAP7 cell models without timing and the project's macro models.
 Each netlist gets a reset test from X in four states and one short job to
 its record, which is compared with the model. The tests, the checks on the

@@ -159,7 +159,7 @@ as its row says, and the other figures on this revision.
 | Reset paths in the same netlists, slow corner | `make synth` | core_rst_n +91.6 ps (receiver) and +129.2 ps (offload), fe_rst_n +33,517.3 ps | 600 MHz |
 | Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops, +74.3 ps (receiver) and +69.3 ps (offload) from the reset inputs; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
 | Park registers of the rings | `make synth` | 2,948 registers, 1,561 um2 (receiver), 1,564 um2 (offload) | none stated |
-| Layout at the layout size (N = 4,096, W = 256), WC and BC corners: 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), the FFT whole at N = 16 and its stage, rotation, twiddle and frame modules at N = 4,096 (24 layouts), the 7 parts of the spectrum multiplier, 6 parts of the combiner, its squaring and float lane modules, its accumulation-lane, slot and trial-lane blocks, and stage 1 of the combiner around its blocks (52 layouts) | `make pnr` (`pnr-UNIT`, `pnr-report-UNIT`) | every net routed, 0 router DRC violations, worst hold +11.7 ps (FFT stage 0, BC), worst setup +63.7 ps (receiver ingest, WC) but for stage 1 of the combiner at -25.4 ps (WC); stage 2 of the combiner around its blocks not routed; see `doc/implementation.rst` section 5 | 600 MHz, no violation (missed by the combiner stages, see Known Issues) |
+| Layout at the layout size (N = 4,096, W = 256), WC and BC corners: 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), the FFT whole at N = 16 and its stage, rotation, twiddle and frame modules at N = 4,096 (24 layouts), the 7 parts of the spectrum multiplier, 6 parts of the combiner, its squaring and float lane modules, its accumulation-lane, slot and trial-lane blocks, and stage 1 of the combiner around its blocks (52 layouts) | `make pnr` (`pnr-UNIT`, `pnr-report-UNIT`) | every net routed, 0 router DRC violations, worst hold +11.7 ps (FFT stage 0, BC), worst setup +78.3 ps (spectrum part of the multiplier, WC) but for stage 1 of the combiner at -25.4 ps (WC); stage 2 of the combiner around its blocks not routed; see `doc/implementation.rst` section 5 | 600 MHz, no violation (missed by the combiner stages, see Known Issues) |
 | The same 52 routed netlists against their RTL | `make pnr` (`pnr-eq-UNIT`) | all equal | equal |
 | Whole-build netlists at the layout size: reset from X with every control output known, global registers read back, and one pilot job (L5 pilot code, K = 2, one bin, W = 64) whose record equals the model | `make pnr-netlist` (`pnr-sim-reset-BUILD`, `pnr-sim-job-BUILD`) | reset: pass on both; job: offload pass from X in four states (70 s), receiver pass in the compiled two-state mode (1,791 s with its build); see `doc/verification.rst` section 9 | pass |
 
