@@ -1651,11 +1651,16 @@ time of the run.
 9.3 Results
 -----------
 
-The results below were measured with seed 65 on the netlists of this
-revision by ``make -j2 SYN_THREADS=2 pnr-netlist``, which synthesized both
-builds in 2.6 minutes and ran the four tests two at a time, on the 8-core
-machine under a load of 15 to 23 from other work. The whole target took
-1,951 s. A test's core cycles run from time zero to the end of the test.
+The results below were measured with seed 65 on the RTL and constraints
+of this revision, on the 8-core machine under a load of 15 to 23 from
+other work. The offload build's netlist and tests come from ``make -j2 SYN_THREADS=2
+pnr-netlist``, which synthesized both builds in 2.6 minutes, ran the four
+tests two at a time and took 1,951 s in all, on an earlier revision with
+the same RTL and constraints of that build. The receiver build's RTL
+changed after that run, so its netlist was synthesized again by ``make
+SYN_THREADS=2 pnr-synth-top-rx`` (158 s) and its tests were run again by
+``make -j2 pnr-sim-reset-rx pnr-sim-job-rx``. A test's core cycles run
+from time zero to the end of the test.
 
 .. table:: Netlist test results
 
@@ -1663,20 +1668,22 @@ machine under a load of 15 to 23 from other work. The whole target took
    Target                  Mode     Result     Core cycles      Wall s
    ======================= ======== ========== ================ ===============
    ``pnr-sim-reset-ax``    Four     Pass       217              7
-   ``pnr-sim-reset-rx``    Four     Pass       490              8
+   ``pnr-sim-reset-rx``    Four     Pass       490              7
    ``pnr-sim-job-ax``      Four     Pass, the  14,152           70
                                     record
                                     equal to
                                     the model
-   ``pnr-sim-job-rx``      Compiled Pass, the  842,094          1,791
+   ``pnr-sim-job-rx``      Compiled Pass, the  842,094          1,800
                                     record
                                     equal to
                                     the model
    ======================= ======== ========== ================ ===============
 
 In both job runs the injected phase, bin and combination were recovered.
-The receiver job's time is that of the build (56 s) and of the run (1,735
-s, of which about 1,680 s of processor time).
+The receiver job's time is that of the build (43 s) and of the run (1,757
+s, of which about 1,750 s of processor time). The first run of both
+receiver tests, on the netlist before the change, also passed, the job in
+1,791 s.
 
 Both checks fail as they should on altered copies of the offload netlist,
 which were run on an earlier revision. With two mantissa bits of the
@@ -1686,6 +1693,6 @@ tied high, the checker reports PREADY, AWVALID and WVALID unknown in reset.
 
 A four-state run of the offload netlist simulated about 200 core cycles
 per second of wall time, and the compiled run of the receiver netlist
-about 500 per second of processor time. The receiver job therefore takes
+about 480 per second of processor time. The receiver job therefore takes
 about twice the aim of 15 minutes a build, and a four-state run of it
 would take more than an hour at the offload rate.
