@@ -117,12 +117,15 @@ measured on earlier revisions, before the slot numbers and the early turn.
 The `make synth` figures were measured on revision `fed8c2c`, whose RTL
 is that of this revision, with the resets timed. The layouts, their
 proofs and the netlist tests were measured on the RTL and constraints of
-this revision. The two-core CI run was measured on an earlier revision
-as its row says, and the other figures on this revision.
+this revision. The figures of `make test`, `make formal`, `make coverage`
+and `make mutants` come from one `.ci/run` on revision `bb75871`, whose
+RTL and tests are those of this revision. The two-core CI run of an
+earlier revision is marked as such in its row, and the other figures were
+measured on this revision.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
-| Per-landing tests | `make test` | 177 passed, 0 failed, 2 known issues (`top_ax_priority_queued_start`, `top_ax_priority_overlap`) | all pass |
+| Per-landing tests | `make test` | 194 passed, 0 failed, 2 known issues (`top_ax_priority_queued_start`, `top_ax_priority_overlap`) | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
 | Bin interval, offload, full size, dual E5a (20-chip data, 100-chip pilot), K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval_e5a_dual`) | 262,195 cycles, of which 16,345 the combiner's hold (16,384 calculated) | none stated |
 | Bin interval, the same for pilot E5a, K = 20 | `make acceptance` (`top_ax_bin_interval_e5a_pilot`) | 344,142 cycles, of which 16,462 the combiner's hold (16,384 calculated) | none stated |
@@ -149,12 +152,13 @@ as its row says, and the other figures on this revision.
 | Idle FFT cycles per job boundary, offload, layout size, 12-bin pilot jobs, K = 1 | `make test` (`top_ax_boundary_idle_one`), `make acceptance` (`top_ax_boundary_idle_four_full`) | 1,190 with one context; 730 with four at 4:2:1:1 (1,150 before early turns) | none stated |
 | Control outputs known from the end of reset, design started from X in four states, a job to its record | `make test` (`top_ax_four_state`, `top_rx_four_state`) | pass | all known |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
-| Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 5 proved equivalent (C22 among them), 2 waived; O13 was killed by its new check `comb_layout_s1` in a run of that row alone | none survives, at most 2 waived |
+| Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 5 proved equivalent (C22 among them), 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, job engine end, issue, commit order and stop bound, result rings of both builds (record order, each entry written once), receiver snapshot-slot owners, peak-unit kill filter of one and of four contexts (unbounded), with a cover task that reaches the first cycle of a fence; AXI beat order (bounded, 28 cycles) | `make formal` | 29 passed, 0 failed | all pass |
 | Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | within 0.5 dB |
-| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit; of 169 runs only the three known failures fail | 90 % lines, 90 % branches, every point hit |
+| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit; of 186 runs only the three known failures fail | 90 % lines, 90 % branches, every point hit |
 | `.ci/run` in a clean clone, two cores (`taskset -c 0,1 bash .ci/run`), with the coverage runs of a small machine | `.ci/run` | 101.9 minutes, on the revision before the priority tests, the combiner split and the smaller set of unit coverage models | 100 minutes |
-| `.ci/run` in a clean clone with six of the eight cores (`nproc` 6), every coverage run | `.ci/run` | 65.6 minutes, with two cores taken by other work | half an hour |
+| `.ci/run` in a clean clone with six of the eight cores (`nproc` 6), every coverage run | `.ci/run` | 65.6 minutes on an earlier revision, with two cores taken by other work | half an hour |
+| `.ci/run` in a clean clone with all eight cores, every coverage run | `.ci/run` | 42.4 minutes (2,547 s) on `bb75871`, with layouts and a netlist simulation running beside it; its jobs took 13,655 s of processor time | half an hour |
 | Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before the sizing and repair of layout | `make synth` | receiver +219 ps and +43.7 ps, offload +156 ps and +36.9 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
 | Reset paths in the same netlists, slow corner | `make synth` | core_rst_n +91.6 ps (receiver) and +129.2 ps (offload), fe_rst_n +33,517.3 ps | 600 MHz |
 | Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops, +74.3 ps (receiver) and +69.3 ps (offload) from the reset inputs; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
@@ -202,6 +206,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Item | Reason |
 |------|--------|
 | Netlist timing margin | `make synth` meets 600 MHz in both builds (netlist +43.7 ps receiver, +36.9 ps offload, resets included) with synthesis aiming at 85 % of the period. At 90 % the offload netlist missed by 33.9 ps at an FFT twiddle product, and the netlist slack moves by up to 150 ps between runs after unrelated text changes (`doc/implementation.rst` section 4.5) |
+| Synthesis estimate at clock crossings | The layout estimate of synthesis holds every path into the first stage of a synchronizer to the crossing limit of one core period, also a path from an input port whose input delay is far longer, and a miss there makes synthesis build the whole design for a longer clock. The front-end synchronizers therefore take `fe_rst_n` through a register. Any such path added later must be registered the same way (`doc/implementation.rst` section 2.2) |
 | Hold before layout | On the full-size netlists with ideal clocks, 1,898 (receiver) and 2,147 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
 | Combiner stages not laid out | Stage 2 of the combiner around its 80 blocks (15,426 cells) is not routed. After its clock tree, setup was 1,159 ps and hold 728 ps short on block-to-block paths across a 645 um die, because a trial lane adds the sums of slot i / 4 in its first stage and the blocks are not placed by that pairing. A run with the ports on a virtual clock that follows the tree also fell short and did not route. Stage 1 around its 64 blocks is routed and meets hold, but misses WC setup by 25.4 ps on an input path that carries hold delay cells, because its 452 um die has a clock tree of about 400 ps against ideal-clock port delays (`doc/implementation.rst` section 5.3). Both stages are pin-bound (about 13,000 pins each) |
 | Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between stage 1 of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or slot module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
