@@ -1548,26 +1548,26 @@ every point is a single-cycle condition on registered history.
 8.4 Results
 -----------
 
-The figures below were measured by ``make coverage`` in a clean clone of
-this revision on the 8-core machine with no other work running. It ran 150
-runs on 11 models and took 44 minutes, of which the models took about 15.
+The coverage figures of the last CI run are given below.
 
 .. table:: Coverage figures
 
    =============================== ================== ===========
    Figure                          Measured           Target
    =============================== ================== ===========
-   Lines of ``rtl/``               99.3 % (4,275 of   90 %
-                                   4,305)
-   Branches of ``rtl/``            96.3 % (13,262 of  90 %
-                                   13,767)
+   Lines of ``rtl/``               99.3 % (4,302 of   90 %
+                                   4,332)
+   Branches of ``rtl/``            96.3 % (13,284 of  90 %
+                                   13,790)
    Cover points                    40 of 40 hit       every one
    =============================== ================== ===========
 
-The figures above were measured by ``make ci`` in a clean clone of this
-revision, over 164 runs. Only the two known-failing tests of the simulator
-of record, ``top_ax_priority_queued_start`` and ``top_ax_priority_two``,
-fail under Verilator, and they are listed in ``dv/coverage/exclusions.txt``.
+The figures above were measured by ``.ci/run`` (``make ci``) in a clean
+clone of revision ``bb75871``, whose RTL and tests are those of this
+revision, over 186 runs on eight cores. Only the two known-failing tests
+of the simulator of record, ``top_ax_priority_queued_start`` and
+``top_ax_priority_overlap``, and ``top_ax_priority_blocked_oldest`` fail
+under Verilator, and they are listed in ``dv/coverage/exclusions.txt``.
 A run also fails when its log holds a checker ``$error``, because an error
 under the error limit leaves Verilator's exit status at 0. The runs that
 failed earlier under Verilator and passed in the simulator of record were
