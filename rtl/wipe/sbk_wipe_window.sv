@@ -111,6 +111,7 @@ module sbk_wipe_window
   logic [SLOT_W:0]             track_free;
   logic                        track_space;
   logic                        activate;
+  logic                        block_dead;
 
   assign track_space = (track_alloc - track_free) < (SLOT_W + 1)'(TRACK_DEPTH);
   assign out_tag     = track_tag[out_slot];
@@ -163,8 +164,12 @@ module sbk_wipe_window
   logic [FRAC_W:0]             frac_next;
   logic [LANES-1:0][FRAC_W:0]  frac_lane;
 
-  assign activate  = !gen_active && block_valid && !block_killed && track_space;
-  assign block_pop = !gen_active && block_valid && (block_killed || track_space);
+  // The setup flags a kill one cycle late, so a kill in this cycle is
+  // checked here too. An activation would clear the slot's killed bit and
+  // let a frame of killed work run on unmarked.
+  assign block_dead = block_killed || (kill_valid && kill_hits(kill_tag, kill_whole_job, block.tag));
+  assign activate   = !gen_active && block_valid && !block_dead && track_space;
+  assign block_pop  = !gen_active && block_valid && (block_dead || track_space);
   assign step_push = gen_active && !step_full;
 
   always_ff @(posedge clk) begin
