@@ -548,6 +548,8 @@ software reads it from its result ring.
      - top_ax_hang_random (30 rounds), top_ax_hang_random_s21, _s1, _s27 and _s26 (seeds whose starting job's first wipe frame reaches the multiplier feed while it fills a killed frame)
    * - Aborts of two contexts in consecutive APB transfers inside a forward frame fed at full rate, with a third context's job submitted 70 cycles later, every record bit-exact and no job left without a record
      - top_ax_abort_pair_full_rate (aborts from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
+   * - Abort 0 to 29 cycles after a submission, while the job's first block is on its way to the wipe, with another context's job submitted in the next APB transfer, both records bit-exact and no job left without a record
+     - top_ax_abort_after_submit (every cycle)
    * - Timeout behind a full ring, against an abort and while held
      - top_ax_timeout_cases
    * - Abort, timeout and read error before the noise pass commits, records word for word

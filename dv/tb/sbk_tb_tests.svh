@@ -153,6 +153,7 @@ class sbk_test_runner;
       "starved_kill": test_starved_kill();
       "hang_random": test_hang_random();
       "abort_pair_full_rate": test_abort_pair_full_rate();
+      "abort_after_submit": test_abort_after_submit();
       "false_alarm":     test_false_alarm();
       "boundary_idle_one": test_boundary_idle(1);
       "boundary_idle_four": test_boundary_idle(4);

@@ -692,3 +692,63 @@
     foreach (hangs[h])
       `SBK_ERROR(("abort_pair_full_rate: no record with the ABORTs %0d cycles after the victim's first read", hangs[h]));
   endtask
+
+  // ===========================================================================
+  // Abort right after a submission
+  // ===========================================================================
+
+  // Context 0's two-bin pilot job is aborted 0 to 29 cycles after its SUBMIT,
+  // while its first block is still on its way to the wipe, and context 1's
+  // staged one-bin job is submitted in the next APB transfer. Each round
+  // places the ABORT one cycle later. Both records are compared with the
+  // model, and a job with no record within the limit is a hang.
+  task automatic test_abort_after_submit();
+    sbk_job          victim;
+    sbk_job          starter;
+    sbk_job          jobs[$];
+    int              first_gap;
+    int              last_gap;
+    int              hangs[$];
+    longint unsigned submitted;
+    longint unsigned setup;
+    longint unsigned unused;
+    bit              hung;
+
+    if (!offload) $fatal(1, "abort_after_submit runs in the offload build");
+    if (!$value$plusargs("SBK_GAP_FIRST=%d", first_gap)) first_gap = 0;
+    if (!$value$plusargs("SBK_GAP_LAST=%d", last_gap)) last_gap = 29;
+    fixed_axi_timing();
+    flat_contexts();
+    victim  = short_job("early_victim", 0, 2, 1, 1'b1);
+    starter = short_job("early_job", 1, 1, 1, 1'b1);
+
+    for (int gap = first_gap; gap <= last_gap; gap++) begin
+      jobs.delete();
+      jobs.push_back(replay_job($sformatf("early_%0d_victim", gap), victim));
+      jobs.push_back(replay_job($sformatf("early_%0d_job", gap), starter));
+      jobs[0].end_status = STATUS_ABORTED;
+
+      // staged starter, victim, ABORT, then the starter's SUBMIT
+      env.write_descriptor(1, jobs[1].cfg);
+      env.submit_job(jobs[0]);
+      submitted = sbk_hub::core_cycle;
+      wait_until(submitted + longint'(gap));
+      abort_now(0, unused);
+      submit_staged(jobs[1], setup);
+      $display("[%0t] abort_after_submit: ABORT %0d cycles after the victim's SUBMIT, other SUBMIT at %0d",
+               $time, gap, setup);
+
+      wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
+      if (hung) begin
+        hangs.push_back(gap);
+      end else begin
+        foreach (jobs[j])
+          if (!jobs[j].matched)
+            `SBK_ERROR(("abort_after_submit: gap %0d, record of %s differs from the model", gap, jobs[j].name));
+      end
+      checks++;
+    end
+
+    foreach (hangs[h])
+      `SBK_ERROR(("abort_after_submit: no record with the ABORT %0d cycles after the victim's SUBMIT", hangs[h]));
+  endtask

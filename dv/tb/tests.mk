@@ -176,6 +176,10 @@ $(eval $(call top_test,hang_random_s26,ax,hang_random,26,SBK_LAYOUT_SIZE,+SBK_RO
 # context's job submitted 70 cycles after the second
 $(eval $(call top_test,abort_pair_full_rate,ax,abort_pair_full_rate,177,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=3000000))
 
+# An abort 0 to 29 cycles after the victim's submission, with another
+# context's job submitted right after it
+$(eval $(call top_test,abort_after_submit,ax,abort_after_submit,178,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=3000000))
+
 # The E5a pilot job on further seeds
 E5A_PILOT_SEEDS := 41 42 43 44 45 46 47 48 49 50
 $(foreach seed,$(E5A_PILOT_SEEDS),$(eval $(call top_test,e5a_pilot_s$(seed),ax,e5a_pilot,$(seed),SBK_LAYOUT_SIZE)))
