@@ -857,8 +857,8 @@ original finding and the review's findings are listed below.
 =========================================
 
 Random kill tests and a review of the specification against the design
-after layout found the faults below. The first three were mended in the
-RTL, the next two in the testbench, and the last one is listed among the
+after layout found the faults below. R9-1 to R9-3 and R9-7 were mended
+in the RTL, R9-4 and R9-5 in the testbench, and R9-6 is listed among the
 known issues of the README.
 
 .. list-table:: Findings of verification after layout
@@ -910,6 +910,20 @@ known issues of the README.
        arrival until the link is up again. The ingest checker asserts that
        no sample taken across a step of more than one bit is decoded.
      - ``top_rx_reset_dropped``
+   * - R9-7
+     - A job is aborted one cycle after its submission, and another
+       context's job is submitted in the next APB transfer. The kill pulse
+       came in the cycle in which the wipe activated the aborted job's
+       first block, before the wipe's setup stage had marked that block
+       killed, and the activation cleared the block's killed bit. The frame
+       of killed work ran on unmarked, and the other context's job then
+       waited for good for its own first frame.
+     - High
+     - The wipe checks a kill in the activation cycle against the block's
+       tag and drops a block that it hits whole, like a block that the
+       setup stage has marked killed.
+     - ``top_ax_abort_after_submit``, ``top_ax_abort_before_start_sweep_0``
+       to ``_3`` (``make acceptance``)
    * - R9-4
      - A whole-job kill that arrived a few cycles after the feed had taken
        the first beat of a forward frame cut that frame short, and the
