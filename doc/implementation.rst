@@ -199,7 +199,7 @@ estimate moves by some tens of picoseconds between runs after small changes
 of the RTL, and the netlist slack by up to 150 ps, because any change of
 the text draws the cells anew. The figures of sections 4.1 to 4.4, 4.6 and
 4.7 were measured by one run of ``make synth`` at the full size, with the
-synthesis aim of 0.85 and the resets timed, on revision ``fed8c2c``, whose
+synthesis aim of 0.85 and the resets timed, on revision ``5cd6028``, whose
 RTL is that of this revision. Section 4.5 gives earlier runs, each with
 the RTL that it ran on.
 
@@ -208,26 +208,28 @@ the RTL that it ran on.
    ============================== ============ ============ ===============
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
-   Cells, macros included         879,212      888,736      ``make synth``
+   Cells, macros included         878,182      888,023      ``make synth``
    Registers                      175,452      175,906      ``make synth``
-   Area, um2                      664,355      477,059      ``make synth``
+   Area, um2                      664,280      476,991      ``make synth``
    Macros                         278          222          ``make synth``
-   Setup slack, estimate, ps      +219         +156         ``make synth``
-   Worst slack, netlist, ps       +43.7        +36.9        ``make synth``
+   Setup slack, estimate, ps      +163         +175         ``make synth``
+   Worst slack, netlist, ps       +74.8        +81.4        ``make synth``
    Total negative slack, netlist  0 ps         0 ps         ``make synth``
    Failing endpoints, netlist     0            0            ``make synth``
-   Worst from core_rst_n, ps      +91.6        +129.2       ``make synth``
-   Worst from fe_rst_n, ps        +33,517.3    none         ``make synth``
+   Worst from core_rst_n, ps      +82.4        +147.8       ``make synth``
+   Worst from fe_rst_n, ps        +33,467.6    none         ``make synth``
    ============================== ============ ============ ===============
 
 Both netlists meet the clock, and no endpoint of either lies within 20 ps
-of the limit. The latest netlist path of each build is a twiddle product
-of the FFT (``imag_mag_q`` to ``partial_q``), in stage 7 of the receiver
-build and stage 5 of the offload build. The reset figures are netlist
-slacks of the paths from the reset ports (``paths_resets.rpt``). The
-latest path from ``core_rst_n`` ends in ``u_xmul/u_interlock``
-(receiver) and in ``u_comb/u_order`` (offload), and the estimate puts the
-latest reset path of the two builds at +305.5 ps and +311.7 ps. Section
+of the limit. The latest netlist path of the receiver build is a twiddle
+product of FFT stage 9 (``operand_q`` to ``partial_q``). That of the
+offload build is a Farrow product of ``u_wipe`` (``phase_s3`` to
+``h2_low_s4``), and a twiddle product of FFT stage 7 follows 0.7 ps
+later. The reset figures are netlist slacks of the paths from the reset
+ports (``paths_resets.rpt``). The latest path from ``core_rst_n`` ends in
+``u_regs`` in both builds, at a descriptor word (receiver) and at the
+ring room flag of a context (offload), and the estimate puts the latest
+reset path of the two builds at +310.5 ps and +319.5 ps. Section
 4.5 gives the fixes and the runs that led here. Hold is timed at the fast
 corner and given in section 4.7.
 
@@ -245,14 +247,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  6,351    1,388     188,704    888        56     +282.8   23
-   u_wipe    37,086   7,676     5,393      5,393      0      +103.8   20
-   u_fft     234,734  30,785    85,804     30,422     91     +43.7    22
-   u_xmul    65,360   15,785    231,102    9,576      84     +91.6    15
-   u_comb    450,009  101,064   139,425    67,945     36     +76.0    24
-   u_peak    36,786   7,258     5,122      5,122      0      +147.4   22
-   u_sched   18,898   4,615     3,317      2,741      7      +142.7   20
-   u_regs    29,800   6,881     5,476      4,100      4      +200.8   11
+   u_ingest  6,368    1,388     188,703    887        56     +201.7   10
+   u_wipe    36,728   7,676     5,364      5,364      0      +101.8   20
+   u_fft     233,492  30,785    85,710     30,328     91     +74.8    22
+   u_xmul    65,149   15,785    231,088    9,562      84     +126.9   24
+   u_comb    450,606  101,064   139,465    67,984     36     +105.9   24
+   u_peak    37,001   7,258     5,146      5,146      0      +146.1   13
+   u_sched   18,808   4,615     3,313      2,736      7      +120.0   21
+   u_regs    29,856   6,881     5,480      4,104      4      +82.4    11
    ========= ======== ========= ========== ========== ====== ======== =====
 
 .. table:: Units, offload build (``make synth``)
@@ -260,14 +262,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  4,792    1,087     1,759      658        4      +192.1   32
-   u_wipe    36,533   7,756     5,356      5,356      0      +115.9   25
-   u_fft     239,770  30,785    86,383     31,001     91     +36.9    27
-   u_xmul    65,297   15,901    231,129    9,603      84     +126.5   23
-   u_comb    453,522  101,064   139,481    68,001     36     +112.3   23
-   u_peak    36,969   7,258     5,120      5,120      0      +128.7   26
-   u_sched   21,010   4,985     3,602      3,025      7      +138.5   12
-   u_regs    30,554   7,070     4,209      4,209      0      +178.5   23
+   u_ingest  4,795    1,087     1,759      659        4      +158.3   23
+   u_wipe    37,067   7,756     5,401      5,401      0      +81.4    26
+   u_fft     239,157  30,785    86,285     30,903     91     +82.1    21
+   u_xmul    64,760   15,901    231,074    9,548      84     +125.8   21
+   u_comb    453,714  101,064   139,540    68,060     36     +85.8    25
+   u_peak    36,755   7,258     5,107      5,107      0      +157.7   27
+   u_sched   20,985   4,985     3,600      3,023      7      +129.9   12
+   u_regs    30,493   7,070     4,205      4,205      0      +147.8   14
    ========= ======== ========= ========== ========== ====== ======== =====
 
 4.3 Macros
@@ -300,14 +302,14 @@ slacks there are 250 ps lower.
    ======== ========= ====== ================================================
    Build    Slack ps  Depth  From and to
    ======== ========= ====== ================================================
-   Receiver +219      25     u_fft/u_frames input data (in_data_q) to
-                             u_fft/g_stage[0] delay line (tail_overflow_q)
-   Receiver +226      25     u_fft/g_stage[12] rotation (out_data) to
-                             u_fft/g_stage[13] crossing (out_beat)
-   Offload  +156      26     u_peak/s1_item[166] to
-                             u_peak/s2_neighbor[1]
-   Offload  +156      26     u_peak/s1_item[167] to
-                             u_peak/s2_neighbor[3]
+   Receiver +163      25     u_fft/g_stage[6] rotation (out_data) to
+                             u_fft/g_stage[7] delay line (low_q)
+   Receiver +163      25     u_fft/g_stage[6] rotation (out_data) to
+                             u_fft/g_stage[7] delay line (high_q)
+   Offload  +175      23     u_fft/g_stage[11] twiddle (out_data) to
+                             u_fft/g_stage[12] delay line (line_q)
+   Offload  +176      27     u_comb/u_stage2.part_aligned to
+                             u_comb/u_stage2.g_lane[16] (trial_value)
    ======== ========= ====== ================================================
 
 4.5 Timing Fixes and Remaining Misses
@@ -413,7 +415,8 @@ text and so drew the cells anew.
    With both fixes, 0.85       +80.7      +112       +48.3      +104
    Resets timed, 0.85          +18.5      \-1,983    +72.0      +179
    Registered fe_rst_n, 0.85   +102.0     +69        not run    not run
-   Sign-off RTL, 0.85          +43.7      +219       +36.9      +156
+   Before kill check, 0.85     +43.7      +219       +36.9      +156
+   Sign-off RTL, 0.85          +74.8      +163       +81.4      +175
    =========================== ========== ========== ========== ==========
 
 On the merged RTL, both netlists met the clock. The spectrum
@@ -432,16 +435,26 @@ product of FFT stage 7. The digit pieces of the spectrum multiplier were at
 +142.9 ps (receiver) and +69.1 ps (offload), and the squaring lanes at
 +80.7 ps and +96.7 ps.
 
-The last three rows were run with the resets timed. The first of them ran
+The last four rows were run with the resets timed. The first of them ran
 on revision ``cd95dd4``, before the registered front-end reset, and the
-second on the receiver build alone, on revision ``16349bd``. The sign-off
-row is the run of sections 4.1 to 4.4 (revision ``fed8c2c``), which holds
-the priority changes of the scheduler, the FFT frame module, the split
-combiner stages, the feed and code-store fixes of the spectrum multiplier
-and the DROPPED crossing. Its latest netlist paths are twiddle products of
-the FFT in both builds. The digit pieces of the spectrum multiplier are at
-+107.2 ps (receiver) and +126.5 ps (offload), and the squaring lanes of
-``u_comb`` at +76.0 ps (a full-code-space lane) and +114.3 ps.
+second on the receiver build alone, on revision ``16349bd``. The third ran
+on revision ``fed8c2c``, which holds the priority changes of the
+scheduler, the FFT frame module, the split combiner stages, the feed and
+code-store fixes of the spectrum multiplier and the DROPPED crossing. Its
+latest netlist paths were twiddle products of the FFT in both builds. The
+digit pieces of the spectrum multiplier were at +107.2 ps (receiver) and
++126.5 ps (offload), and the squaring lanes of ``u_comb`` at +76.0 ps (a
+full-code-space lane) and +114.3 ps.
+
+The sign-off row is the run of sections 4.1 to 4.4 (revision
+``5cd6028``). Its RTL differs from that of ``fed8c2c`` only by one kill
+check in the wipe window (``rtl/wipe/sbk_wipe_window.sv``), yet the
+netlist slack rose by 31.1 ps and 44.5 ps and the receiver estimate fell
+by 56 ps, because the cells were drawn anew. The digit pieces of the
+spectrum multiplier are at +126.9 ps (receiver) and +125.8 ps (offload),
+and the squaring lanes of ``u_comb`` at +109.2 ps (a full-code-space
+lane) and +122.6 ps. The squares of the noise pass in ``u_comb`` (``magnitude`` to
+``product``) are at +105.9 ps and +85.8 ps.
 
 4.6 Parked Records
 ------------------
@@ -456,9 +469,9 @@ synthesis keeps 2,948 as registers. Their figures are given below.
    ============================== ============ ============
    Figure                         Receiver     Offload
    ============================== ============ ============
-   Cells                          10,980       11,001
+   Cells                          10,979       10,989
    Registers                      2,948        2,948
-   Area, um2                      1,560.6      1,564.2
+   Area, um2                      1,566.1      1,562.0
    Register area, um2             859.6        859.6
    ============================== ============ ============
 
@@ -481,12 +494,12 @@ are listed below.
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
    Worst hold slack, ps           \-19.6       \-23.5       ``make synth``
-   Total negative hold slack, ps  \-20,645     \-24,521     ``make synth``
-   Failing hold endpoints         1,898        2,147        ``make synth``
+   Total negative hold slack, ps  \-20,679     \-24,633     ``make synth``
+   Failing hold endpoints         1,901        2,145        ``make synth``
    Worst into flip-flops, ps      +11.7        +11.7        ``make synth``
-   Worst into macro inputs, ps    \-12.1       \-11.5       ``make synth``
-   Worst from inputs, ps          +74.3        +36.7        ``make synth``
-   Worst from reset inputs, ps    +74.3        +69.3        ``make synth``
+   Worst into macro inputs, ps    \-11.5       \-11.5       ``make synth``
+   Worst from inputs, ps          +76.3        +36.7        ``make synth``
+   Worst from reset inputs, ps    +78.3        +65.2        ``make synth``
    Worst to outputs, ps           \-19.6       \-23.5       ``make synth``
    ============================== ============ ============ ===============
 
