@@ -114,7 +114,7 @@ Each figure names the make target that measured it. `make acceptance`
 figures were measured by the named test alone
 (`make SBK_ACCEPTANCE=1 test-NAME`). The `make acceptance` figures were
 measured on earlier revisions, before the slot numbers and the early turn.
-The `make synth` figures were measured on revision `fed8c2c`, whose RTL
+The `make synth` figures were measured on revision `5cd6028`, whose RTL
 is that of this revision, with the resets timed. The layouts, their
 proofs and the netlist tests were measured on the RTL and constraints of
 this revision. The figures of `make test`, `make formal`, `make coverage`
@@ -160,10 +160,10 @@ measured on this revision.
 | `.ci/run` in a clean clone, two cores (`taskset -c 0,1 bash .ci/run`), with the coverage runs of a small machine | `.ci/run` | 101.9 minutes, on the revision before the priority tests, the combiner split and the smaller set of unit coverage models | 100 minutes |
 | `.ci/run` in a clean clone with six of the eight cores (`nproc` 6), every coverage run | `.ci/run` | 65.6 minutes on an earlier revision, with two cores taken by other work | half an hour |
 | `.ci/run` in a clean clone with all eight cores, every coverage run | `.ci/run` | 42.4 minutes (2,547 s) on `bb75871`, with layouts and a netlist simulation running beside it; its jobs took 13,655 s of processor time | half an hour |
-| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before the sizing and repair of layout | `make synth` | receiver +219 ps and +43.7 ps, offload +156 ps and +36.9 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
-| Reset paths in the same netlists, slow corner | `make synth` | core_rst_n +91.6 ps (receiver) and +129.2 ps (offload), fe_rst_n +33,517.3 ps | 600 MHz |
-| Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops, +74.3 ps (receiver) and +69.3 ps (offload) from the reset inputs; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
-| Park registers of the rings | `make synth` | 2,948 registers, 1,561 um2 (receiver), 1,564 um2 (offload) | none stated |
+| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before the sizing and repair of layout | `make synth` | receiver +163 ps and +74.8 ps, offload +175 ps and +81.4 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
+| Reset paths in the same netlists, slow corner | `make synth` | core_rst_n +82.4 ps (receiver) and +147.8 ps (offload), fe_rst_n +33,467.6 ps | 600 MHz |
+| Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops, +78.3 ps (receiver) and +65.2 ps (offload) from the reset inputs; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
+| Park registers of the rings | `make synth` | 2,948 registers, 1,566 um2 (receiver), 1,562 um2 (offload) | none stated |
 | Layout at the layout size (N = 4,096, W = 256), WC and BC corners: 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), the FFT whole at N = 16 and its stage, rotation, twiddle and frame modules at N = 4,096 (24 layouts), the 7 parts of the spectrum multiplier, 6 parts of the combiner, its squaring and float lane modules, its accumulation-lane, slot and trial-lane blocks, and stage 1 of the combiner around its blocks (52 layouts) | `make pnr` (`pnr-UNIT`, `pnr-report-UNIT`) | every net routed, 0 router DRC violations, worst hold +11.7 ps (FFT stage 0, BC), worst setup +78.3 ps (spectrum part of the multiplier, WC) but for stage 1 of the combiner at -25.4 ps (WC); stage 2 of the combiner around its blocks not routed; see `doc/implementation.rst` section 5 | 600 MHz, no violation (missed by the combiner stages, see Known Issues) |
 | The same 52 routed netlists against their RTL | `make pnr` (`pnr-eq-UNIT`) | all equal | equal |
 | Whole-build netlists at the layout size: reset from X with every control output known, global registers read back, and one pilot job (L5 pilot code, K = 2, one bin, W = 64) whose record equals the model | `make pnr-netlist`, `make pnr-synth-top-rx pnr-sim-rx` (`pnr-sim-reset-BUILD`, `pnr-sim-job-BUILD`) | reset: pass on both; job: offload pass from X in four states (70 s), receiver pass in the compiled two-state mode (1,800 s with its build); see `doc/verification.rst` section 9 | pass |
@@ -206,9 +206,9 @@ Simulation uses the project's own behavioural models of the macros in
 
 | Item | Reason |
 |------|--------|
-| Netlist timing margin | `make synth` meets 600 MHz in both builds (netlist +43.7 ps receiver, +36.9 ps offload, resets included) with synthesis aiming at 85 % of the period. At 90 % the offload netlist missed by 33.9 ps at an FFT twiddle product, and the netlist slack moves by up to 150 ps between runs after unrelated text changes (`doc/implementation.rst` section 4.5) |
+| Netlist timing margin | `make synth` meets 600 MHz in both builds (netlist +74.8 ps receiver, +81.4 ps offload, resets included) with synthesis aiming at 85 % of the period. At 90 % the offload netlist missed by 33.9 ps at an FFT twiddle product, and the netlist slack moves by up to 150 ps between runs after unrelated text changes (`doc/implementation.rst` section 4.5) |
 | Synthesis estimate at clock crossings | The layout estimate of synthesis holds every path into the first stage of a synchronizer to the crossing limit of one core period, also a path from an input port whose input delay is far longer, and a miss there makes synthesis build the whole design for a longer clock. The front-end synchronizers therefore take `fe_rst_n` through a register. Any such path added later must be registered the same way (`doc/implementation.rst` section 2.2) |
-| Hold before layout | On the full-size netlists with ideal clocks, 1,898 (receiver) and 2,147 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
+| Hold before layout | On the full-size netlists with ideal clocks, 1,901 (receiver) and 2,145 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
 | Combiner stages not laid out | Stage 2 of the combiner around its 80 blocks (15,426 cells) is not routed. After its clock tree, setup was 1,159 ps and hold 728 ps short on block-to-block paths across a 645 um die, because a trial lane adds the sums of slot i / 4 in its first stage and the blocks are not placed by that pairing. A run with the ports on a virtual clock that follows the tree also fell short and did not route. Stage 1 around its 64 blocks is routed and meets hold, but misses WC setup by 25.4 ps on an input path that carries hold delay cells, because its 452 um die has a clock tree of about 400 ps against ideal-clock port delays (`doc/implementation.rst` section 5.3). Both stages are pin-bound (about 13,000 pins each) |
 | Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between stage 1 of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or slot module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
 | Equivalence settings | Thirty of the 52 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
