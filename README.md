@@ -213,7 +213,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between stage 1 of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or slot module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
 | Equivalence settings | Thirty of the 52 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
 | Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 30 minutes (1,800 s with its build), and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
-| CI time | `.ci/run` took 101.9 minutes limited to two cores, against 100, on a revision that ran every unit coverage run. The small-machine set now leaves out the unit coverage models that hit no cover point, which took about 1,100 s of processor time in that run, for about 93 minutes by the measured job times, but the two-core run has not been repeated. With every coverage run it took 65.6 minutes on six cores, against the half hour it aims at, and its jobs add up to about 21,800 processor seconds, mostly the top-level coverage runs under Verilator (`doc/verification.rst` section 1.1) |
+| CI time | `.ci/run` took 101.9 minutes limited to two cores, against 100, on a revision that ran every unit coverage run. The small-machine set now leaves out the unit coverage models that hit no cover point, which took about 1,100 s of processor time in that run, for about 93 minutes by the measured job times. The kill tests added since (`top_ax_hang_random*`, `top_ax_*_before_start`, `top_ax_abort_*`, `top_ax_starved_kill`, `top_ax_full_rate_kill`, `top_*_last_code_set`, `top_rx_reset_dropped`, `top_ax_sched_random_s110` and `_s115`) take about 430 s of processor time in the simulator and are not in the small-machine coverage set, which brings the estimate to about 96 minutes. A two-core run of this set was started and stopped unfinished, so it has not been measured. With every coverage run on all eight cores, with layouts running beside it, `.ci/run` took 42.4 minutes, against the half hour it aims at (`doc/verification.rst` section 1.1) |
 | Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job, the receiver rewrite jobs and the jobs of `top_rx_regs_rings` the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four_full`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
