@@ -104,8 +104,10 @@ The receiver's coverage runs spend most of their time capturing a slot at
 equivalence proofs. The small-machine set of section 8.1 then left out
 the unit models that hit no cover point, which took 862 s to compile and
 about 270 s to run in that run. Taken from the measured job times, that
-brings the two-core run to about 93 minutes with the tests added since,
-but the two-core run has not been repeated with it.
+brings the two-core run to about 93 minutes. The kill tests of section 5
+added since take about 430 s of processor time in the simulator, and none
+of them is in the small-machine coverage set, which brings the estimate to
+about 96 minutes. The two-core run has not been repeated.
 
 The times of the targets run one after the other, as CI ran them before,
 are listed below. They were taken from the files of a clean clone of the
