@@ -796,8 +796,10 @@ fault or negative slack. The files of each unit are written under
 
 The figures below were measured on the RTL and constraints of this
 revision by ``make pnr-UNIT``, then ``pnr-report-UNIT``, at the layout
-size, with ``fft`` at 16 points. Every layout in the table was run on this
-revision, because synthesis times the reset inputs (section 2.2), which
+size, with ``fft`` at 16 points. The row of ``wipe`` was measured again
+after the wipe's kill check in the activation cycle, and the other rows
+on the revision before it, whose RTL of those units is the same. Every
+layout in the table was run on this RTL, because synthesis times the reset inputs (section 2.2), which
 changes the netlist of a unit with a reset even where its RTL is the same.
 Cells are those of the routed netlist without tap and fill cells, macros
 excluded, and the synthesized count is that of ``pnr-synth-UNIT``. Area is
@@ -817,7 +819,7 @@ both builds are covered but for that part.
                     cells    cells                    setup  hold   setup  hold   routed
    ================ ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
    ax-ingest        5,252    7,195    4      2,043    +379.6 +44.3  +530.5 +15.1  all 7,748  0
-   wipe             34,378   37,775   0      5,694    +165.9 +41.1  +415.6 +14.3  all 41,205 0
+   wipe             34,337   37,700   0      5,684    +147.0 +40.2  +501.4 +13.4  all 41,174 0
    peak             36,264   40,272   0      5,808    +258.9 +52.9  +738.4 +16.6  all 41,187 0
    ax-sched         21,074   25,623   6      4,102    +257.4 +44.6  +460.0 +14.7  all 27,751 0
    rx-sched         20,586   24,041   6      3,924    +274.5 +44.1  +480.8 +15.1  all 26,152 0
@@ -946,7 +948,7 @@ within its budget of 3,000 s fails. The results are listed below.
    Layout           Result       Proof time   An x of the RTL
    ================ ============ ============ =====================================
    ax-ingest        Equivalent   2 s          Any value (constant x in the RTL)
-   wipe             Equivalent   26 s         Any value (constant x in the RTL)
+   wipe             Equivalent   83 s         Any value (constant x in the RTL)
    peak             Equivalent   49 s         Must agree (none found)
    ax-sched         Equivalent   12 s         Any value (constant x in the RTL)
    rx-sched         Equivalent   9 s          Any value (constant x in the RTL)
