@@ -1038,7 +1038,7 @@ layout.
 ----------------------
 
 ``make pnr-sim`` runs the top-level testbench on the netlists of
-``pnr-synth-top-ax`` and ``pnr-synth-top-rx`` (818,386 and 813,295 cells),
+``pnr-synth-top-ax`` and ``pnr-synth-top-rx`` (814,861 and 831,030 cells),
 with the ASAP7 cell models without timing and the project's macro models.
 Each netlist gets a reset test from X in four states and one short job to
 its record, which is compared with the model. The tests, the checks on the

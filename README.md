@@ -152,7 +152,7 @@ measured on this revision.
 | Idle FFT cycles per job boundary, offload, layout size, 12-bin pilot jobs, K = 1 | `make test` (`top_ax_boundary_idle_one`), `make acceptance` (`top_ax_boundary_idle_four_full`) | 1,190 with one context; 730 with four at 4:2:1:1 (1,150 before early turns) | none stated |
 | Control outputs known from the end of reset, design started from X in four states, a job to its record | `make test` (`top_ax_four_state`, `top_rx_four_state`) | pass | all known |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
-| Use case 3, aborts, timeouts and read errors of one or two contexts as another context's job starts, every record against the model | `make test` (`top_ax_hang_random*`, `top_ax_abort_pair_*`, `top_ax_*_before_start`, `top_ax_starved_kill`, `top_ax_full_rate_kill`) | every record bit-exact, every job ended with a record | bit-exact, no hang |
+| Use case 3, aborts, timeouts and read errors of one or two contexts as another context's job starts, every record against the model | `make test` (`top_ax_hang_random*`, `top_ax_abort_pair_*`, `top_ax_abort_after_submit`, `top_ax_*_before_start`, `top_ax_starved_kill`, `top_ax_full_rate_kill`) | every record bit-exact, every job ended with a record | bit-exact, no hang |
 | Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 5 proved equivalent (C22 among them), 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, job engine end, issue, commit order and stop bound, result rings of both builds (record order, each entry written once), receiver snapshot-slot owners, peak-unit kill filter of one and of four contexts (unbounded), with a cover task that reaches the first cycle of a fence; AXI beat order (bounded, 28 cycles) | `make formal` | 29 passed, 0 failed | all pass |
 | Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | within 0.5 dB |
