@@ -1567,8 +1567,8 @@ The coverage figures of the last CI run are given below.
    =============================== ================== ===========
 
 The figures above were measured by ``.ci/run`` (``make ci``) in a clean
-clone of revision ``bb75871``, whose RTL and tests are those of this
-revision, over 186 runs on eight cores. Only the two known-failing tests
+clone of revision ``5cd6028``, whose RTL and tests are those of this
+revision, over 187 runs on eight cores. Only the two known-failing tests
 of the simulator of record, ``top_ax_priority_queued_start`` and
 ``top_ax_priority_overlap``, and ``top_ax_priority_blocked_oldest`` fail
 under Verilator, and they are listed in ``dv/coverage/exclusions.txt``.

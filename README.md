@@ -118,14 +118,14 @@ The `make synth` figures were measured on revision `5cd6028`, whose RTL
 is that of this revision, with the resets timed. The layouts, their
 proofs and the netlist tests were measured on the RTL and constraints of
 this revision. The figures of `make test`, `make formal`, `make coverage`
-and `make mutants` come from one `.ci/run` on revision `bb75871`, whose
+and `make mutants` come from one `.ci/run` on revision `5cd6028`, whose
 RTL and tests are those of this revision. The two-core CI run of an
 earlier revision is marked as such in its row, and the other figures were
 measured on this revision.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
-| Per-landing tests | `make test` | 194 passed, 0 failed, 2 known issues (`top_ax_priority_queued_start`, `top_ax_priority_overlap`) | all pass |
+| Per-landing tests | `make test` | 195 passed, 0 failed, 2 known issues (`top_ax_priority_queued_start`, `top_ax_priority_overlap`) | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
 | Bin interval, offload, full size, dual E5a (20-chip data, 100-chip pilot), K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval_e5a_dual`) | 262,195 cycles, of which 16,345 the combiner's hold (16,384 calculated) | none stated |
 | Bin interval, the same for pilot E5a, K = 20 | `make acceptance` (`top_ax_bin_interval_e5a_pilot`) | 344,142 cycles, of which 16,462 the combiner's hold (16,384 calculated) | none stated |
@@ -156,10 +156,10 @@ measured on this revision.
 | Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 5 proved equivalent (C22 among them), 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, job engine end, issue, commit order and stop bound, result rings of both builds (record order, each entry written once), receiver snapshot-slot owners, peak-unit kill filter of one and of four contexts (unbounded), with a cover task that reaches the first cycle of a fence; AXI beat order (bounded, 28 cycles) | `make formal` | 29 passed, 0 failed | all pass |
 | Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | within 0.5 dB |
-| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit; of 186 runs only the three known failures fail | 90 % lines, 90 % branches, every point hit |
+| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit; of 187 runs only the three known failures fail | 90 % lines, 90 % branches, every point hit |
 | `.ci/run` in a clean clone, two cores (`taskset -c 0,1 bash .ci/run`), with the coverage runs of a small machine | `.ci/run` | 101.9 minutes, on the revision before the priority tests, the combiner split and the smaller set of unit coverage models | 100 minutes |
 | `.ci/run` in a clean clone with six of the eight cores (`nproc` 6), every coverage run | `.ci/run` | 65.6 minutes on an earlier revision, with two cores taken by other work | half an hour |
-| `.ci/run` in a clean clone with all eight cores, every coverage run | `.ci/run` | 42.4 minutes (2,547 s) on `bb75871`, with layouts and a netlist simulation running beside it; its jobs took 13,655 s of processor time | half an hour |
+| `.ci/run` in a clean clone with all eight cores, every coverage run | `.ci/run` | 36.2 minutes (2,170 s) on `5cd6028`, with synthesis, a layout and the netlist simulations running beside it; its jobs took 13,210 s of processor time | half an hour |
 | Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before the sizing and repair of layout | `make synth` | receiver +163 ps and +74.8 ps, offload +175 ps and +81.4 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
 | Reset paths in the same netlists, slow corner | `make synth` | core_rst_n +82.4 ps (receiver) and +147.8 ps (offload), fe_rst_n +33,467.6 ps | 600 MHz |
 | Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops, +78.3 ps (receiver) and +65.2 ps (offload) from the reset inputs; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
@@ -213,7 +213,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between stage 1 of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or slot module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
 | Equivalence settings | Thirty of the 52 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
 | Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 30 minutes (1,800 s with its build), and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
-| CI time | `.ci/run` took 101.9 minutes limited to two cores, against 100, on a revision that ran every unit coverage run. The small-machine set now leaves out the unit coverage models that hit no cover point, which took about 1,100 s of processor time in that run, for about 93 minutes by the measured job times. The kill tests added since (`top_ax_hang_random*`, `top_ax_*_before_start`, `top_ax_abort_*`, `top_ax_starved_kill`, `top_ax_full_rate_kill`, `top_*_last_code_set`, `top_rx_reset_dropped`, `top_ax_sched_random_s110` and `_s115`) take about 430 s of processor time in the simulator and are not in the small-machine coverage set, which brings the estimate to about 96 minutes. A two-core run of this set was started and stopped unfinished, so it has not been measured. With every coverage run on all eight cores, with layouts running beside it, `.ci/run` took 42.4 minutes, against the half hour it aims at (`doc/verification.rst` section 1.1) |
+| CI time | `.ci/run` took 101.9 minutes limited to two cores, against 100, on a revision that ran every unit coverage run. The small-machine set now leaves out the unit coverage models that hit no cover point, which took about 1,100 s of processor time in that run, for about 93 minutes by the measured job times. The kill tests added since (`top_ax_hang_random*`, `top_ax_*_before_start`, `top_ax_abort_*`, `top_ax_starved_kill`, `top_ax_full_rate_kill`, `top_*_last_code_set`, `top_rx_reset_dropped`, `top_ax_sched_random_s110` and `_s115`) take about 430 s of processor time in the simulator and are not in the small-machine coverage set, which brings the estimate to about 96 minutes. A two-core run of this set was started and stopped unfinished, so it has not been measured. With every coverage run on all eight cores, with layouts running beside it, `.ci/run` took 36.2 minutes, against the half hour it aims at (`doc/verification.rst` section 1.1) |
 | Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job, the receiver rewrite jobs and the jobs of `top_rx_regs_rings` the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four_full`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
