@@ -1656,14 +1656,9 @@ time of the run.
 -----------
 
 The results below were measured with seed 65 on the RTL and constraints
-of this revision, on the 8-core machine under a load of 15 to 23 from
-other work. The offload build's netlist and tests come from ``make -j2 SYN_THREADS=2
-pnr-netlist``, which synthesized both builds in 2.6 minutes, ran the four
-tests two at a time and took 1,951 s in all, on an earlier revision with
-the same RTL and constraints of that build. The receiver build's RTL
-changed after that run, so its netlist was synthesized again by ``make
-SYN_THREADS=2 pnr-synth-top-rx`` (158 s) and its tests were run again by
-``make -j2 pnr-sim-reset-rx pnr-sim-job-rx``. A test's core cycles run
+of this revision, by ``make -j2 SYN_THREADS=4 pnr-netlist``, which
+synthesized both builds and ran the four tests two at a time, on the
+8-core machine beside a CI run and synthesis. A test's core cycles run
 from time zero to the end of the test.
 
 .. table:: Netlist test results
@@ -1671,23 +1666,20 @@ from time zero to the end of the test.
    ======================= ======== ========== ================ ===============
    Target                  Mode     Result     Core cycles      Wall s
    ======================= ======== ========== ================ ===============
-   ``pnr-sim-reset-ax``    Four     Pass       217              7
-   ``pnr-sim-reset-rx``    Four     Pass       490              7
-   ``pnr-sim-job-ax``      Four     Pass, the  14,152           70
+   ``pnr-sim-reset-ax``    Four     Pass       217              8
+   ``pnr-sim-reset-rx``    Four     Pass       490              9
+   ``pnr-sim-job-ax``      Four     Pass, the  14,152           96
                                     record
                                     equal to
                                     the model
-   ``pnr-sim-job-rx``      Compiled Pass, the  842,094          1,800
+   ``pnr-sim-job-rx``      Compiled Pass, the  842,094          2,136
                                     record
                                     equal to
                                     the model
    ======================= ======== ========== ================ ===============
 
 In both job runs the injected phase, bin and combination were recovered.
-The receiver job's time is that of the build (43 s) and of the run (1,757
-s, of which about 1,750 s of processor time). The first run of both
-receiver tests, on the netlist before the change, also passed, the job in
-1,791 s.
+The receiver job's wall time includes the build of its compiled model.
 
 Both checks fail as they should on altered copies of the offload netlist,
 which were run on an earlier revision. With two mantissa bits of the

@@ -166,7 +166,7 @@ measured on this revision.
 | Park registers of the rings | `make synth` | 2,948 registers, 1,566 um2 (receiver), 1,562 um2 (offload) | none stated |
 | Layout at the layout size (N = 4,096, W = 256), WC and BC corners: 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), the FFT whole at N = 16 and its stage, rotation, twiddle and frame modules at N = 4,096 (24 layouts), the 7 parts of the spectrum multiplier, 6 parts of the combiner, its squaring and float lane modules, its accumulation-lane, slot and trial-lane blocks, and stage 1 of the combiner around its blocks (52 layouts) | `make pnr` (`pnr-UNIT`, `pnr-report-UNIT`) | every net routed, 0 router DRC violations, worst hold +11.7 ps (FFT stage 0, BC), worst setup +78.3 ps (spectrum part of the multiplier, WC) but for stage 1 of the combiner at -25.4 ps (WC); stage 2 of the combiner around its blocks not routed; see `doc/implementation.rst` section 5 | 600 MHz, no violation (missed by the combiner stages, see Known Issues) |
 | The same 52 routed netlists against their RTL | `make pnr` (`pnr-eq-UNIT`) | all equal | equal |
-| Whole-build netlists at the layout size: reset from X with every control output known, global registers read back, and one pilot job (L5 pilot code, K = 2, one bin, W = 64) whose record equals the model | `make pnr-netlist`, `make pnr-synth-top-rx pnr-sim-rx` (`pnr-sim-reset-BUILD`, `pnr-sim-job-BUILD`) | reset: pass on both; job: offload pass from X in four states (70 s), receiver pass in the compiled two-state mode (1,800 s with its build); see `doc/verification.rst` section 9 | pass |
+| Whole-build netlists at the layout size: reset from X with every control output known, global registers read back, and one pilot job (L5 pilot code, K = 2, one bin, W = 64) whose record equals the model | `make pnr-netlist` (`pnr-sim-reset-BUILD`, `pnr-sim-job-BUILD`) | reset: pass on both; job: offload pass from X in four states (96 s), receiver pass in the compiled two-state mode (2,136 s with its build); see `doc/verification.rst` section 9 | pass |
 
 ## Running the Checks
 
@@ -212,7 +212,7 @@ Simulation uses the project's own behavioural models of the macros in
 | Combiner stages not laid out | Stage 2 of the combiner around its 80 blocks (15,426 cells) is not routed. After its clock tree, setup was 1,159 ps and hold 728 ps short on block-to-block paths across a 645 um die, because a trial lane adds the sums of slot i / 4 in its first stage and the blocks are not placed by that pairing. A run with the ports on a virtual clock that follows the tree also fell short and did not route. Stage 1 around its 64 blocks is routed and meets hold, but misses WC setup by 25.4 ps on an input path that carries hold delay cells, because its 452 um die has a clock tree of about 400 ps against ideal-clock port delays (`doc/implementation.rst` section 5.3). Both stages are pin-bound (about 13,000 pins each) |
 | Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between stage 1 of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or slot module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
 | Equivalence settings | Thirty of the 52 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
-| Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 30 minutes (1,800 s with its build), and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
+| Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 36 minutes (2,136 s with its build, beside other work), and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
 | CI time | `.ci/run` took 101.9 minutes limited to two cores, against 100, on a revision that ran every unit coverage run. The small-machine set now leaves out the unit coverage models that hit no cover point, which took about 1,100 s of processor time in that run, for about 93 minutes by the measured job times. The kill tests added since (`top_ax_hang_random*`, `top_ax_*_before_start`, `top_ax_abort_*`, `top_ax_starved_kill`, `top_ax_full_rate_kill`, `top_*_last_code_set`, `top_rx_reset_dropped`, `top_ax_sched_random_s110` and `_s115`) take about 430 s of processor time in the simulator and are not in the small-machine coverage set, which brings the estimate to about 96 minutes. A two-core run of this set was started and stopped unfinished, so it has not been measured. With every coverage run on all eight cores, with layouts running beside it, `.ci/run` took 36.2 minutes, against the half hour it aims at (`doc/verification.rst` section 1.1) |
 | Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job, the receiver rewrite jobs and the jobs of `top_rx_regs_rings` the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
