@@ -53,24 +53,6 @@
     return 0;
   endfunction
 
-  // Job numbers wrap in the 8-bit tag, so a job's first slot is searched
-  // for from its submission on.
-  task automatic wait_slot_after(int ctx, int job, longint unsigned from_cycle, longint unsigned limit,
-                                 output longint unsigned cycle);
-    int index;
-    index = 0;
-    forever begin
-      for (; index < sbk_hub::slots.size(); index++)
-        if (sbk_hub::slots[index].cycle >= from_cycle && sbk_hub::slots[index].tag.ctx == 2'(ctx)
-            && sbk_hub::slots[index].tag.job == 8'(job)) begin
-          cycle = sbk_hub::slots[index].cycle;
-          return;
-        end
-      if (sbk_hub::core_cycle - from_cycle > limit) $fatal(1, "%s: ctx %0d job %0d got no slot", name, ctx, job);
-      @(posedge env.sys.core_clk);
-    end
-  endtask
-
   // ABORT written in the next APB transfer, with no idle cycle
   task automatic abort_now(int ctx, output longint unsigned setup);
     bit [31:0] unused;
@@ -258,7 +240,7 @@
       end
       if (round >= 0) env.write_descriptor(1, jobs[1].cfg);
       env.submit_job(jobs[0]);
-      wait_slot_after(0, jobs[0].number, jobs[0].submit_cycle, 400000, first);
+      wait_first_slot(0, jobs[0].number, 400000, first, jobs[0].submit_cycle);
 
       // calibration: the victim's kill after its first slot
       if (round < 0) begin

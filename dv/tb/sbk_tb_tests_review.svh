@@ -135,20 +135,21 @@
     return 1'b0;
   endfunction
 
-  function longint unsigned first_slot_cycle(int ctx, int job);
+  function longint unsigned first_slot_cycle(int ctx, int job, longint unsigned from_cycle = 0);
     int index;
-    index = first_slot_index(ctx, job);
+    index = first_slot_index(ctx, job, from_cycle);
     return (index < 0) ? 0 : sbk_hub::slots[index].cycle;
   endfunction
 
-  task automatic wait_first_slot(int ctx, int job, longint unsigned limit, output longint unsigned cycle);
+  task automatic wait_first_slot(int ctx, int job, longint unsigned limit, output longint unsigned cycle,
+                                 input longint unsigned from_cycle = 0);
     longint unsigned began;
     began = sbk_hub::core_cycle;
-    while (first_slot_index(ctx, job) < 0) begin
+    while (first_slot_index(ctx, job, from_cycle) < 0) begin
       @(posedge env.sys.core_clk);
       if (sbk_hub::core_cycle - began > limit) $fatal(1, "%s: ctx %0d job %0d got no slot", name, ctx, job);
     end
-    cycle = first_slot_cycle(ctx, job);
+    cycle = first_slot_cycle(ctx, job, from_cycle);
   endtask
 
   function longint unsigned discard_cycle(int ctx, int job, int bin, bit noise);

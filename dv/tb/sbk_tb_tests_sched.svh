@@ -719,9 +719,12 @@
   // Slot events
   // ===========================================================================
 
-  function int first_slot_index(int ctx, int job);
+  // Job numbers wrap at 256, so a long test starts the search at the job's
+  // submission
+  function int first_slot_index(int ctx, int job, longint unsigned from_cycle = 0);
     foreach (sbk_hub::slots[i])
-      if (sbk_hub::slots[i].tag.ctx == 2'(ctx) && sbk_hub::slots[i].tag.job == 8'(job)) return i;
+      if (sbk_hub::slots[i].cycle >= from_cycle && sbk_hub::slots[i].tag.ctx == 2'(ctx)
+          && sbk_hub::slots[i].tag.job == 8'(job)) return i;
     return -1;
   endfunction
 
