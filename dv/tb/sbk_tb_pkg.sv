@@ -174,11 +174,7 @@ package sbk_tb_pkg;
 
     // Work of this tag was named by a kill pulse
     static function bit killed(sbk_tag_t tag);
-      foreach (kills[i])
-        if (kills[i].tag.ctx == tag.ctx && kills[i].tag.job == tag.job
-            && (kills[i].whole_job || tag.bin >= kills[i].tag.bin))
-          return 1'b1;
-      return 1'b0;
+      return killed_within(tag, 0, '1);
     endfunction
 
     // Work of this tag was named by a kill pulse within the given cycles
