@@ -525,8 +525,11 @@ The output is registered and follows the status and enable bits one cycle
 later. IRQ_STATUS bit ``c`` is set by nothing but the end of a ring write
 of context ``c``, whether the record was written or the write failed, and
 is cleared by writing 1 to it. A set and a clear in the same cycle leave
-the bit set. Software that reads RING_HEAD and RING_ERROR after clearing
-the bit misses no record.
+the bit set. A write to IRQ_STATUS, IRQ_ENABLE or bit 8 of CONTROL changes
+the register at the end of the cycle after its setup phase, so a clear
+whose setup phase is no later than the cycle in which the ring write ends
+(section 2.2) leaves the bit set. Software that reads RING_HEAD and
+RING_ERROR after clearing the bit misses no record.
 
 3. Descriptor
 =============
@@ -724,7 +727,9 @@ order can occur and software must accept both.
    Two contexts' records        Written one at a time, in the order in which
                                 the datapath ends the jobs, a parked record
                                 excepted. The order between contexts is free
-   IRQ_STATUS clear and set     The bit stays set
+   IRQ_STATUS clear and set     The bit stays set. A record's order against a
+                                clear follows from the end of its ring write
+                                (section 2.7)
    RING_ERROR clear and a       The new failure is latched as the first, with
    failed write                 its job number
    CONTROL clear and a count    The counter holds the new event alone. A

@@ -548,11 +548,13 @@ context while its ring is full, ``sbk_regs_ring_rx`` the on-chip rings of
 the receiver build and ``sbk_regs_ring_ax`` the AXI4 ring writer of the
 offload build.
 
-An access is decoded from the APB inputs in its first cycle, and the
-decode is registered. Reads and context-block writes take effect in the
-next cycle from the registered decode, so the read multiplexer and the
-write enables start from registers, and the read data is registered onto
-PRDATA. Global writes take effect in the first cycle.
+An access is decoded from the APB inputs in the first cycle of its
+access phase, and the decode is registered. Reads and context-block writes
+take effect in the next cycle from the registered decode, so the read
+multiplexer and the write enables start from registers, and the read data
+is registered onto PRDATA. Global writes change their registers at the end
+of the first cycle of the access phase, except that a CODE_DATA write is
+offered to the sequencer from the next cycle until it is taken.
 
 The context setup reaches the scheduler as ``sbk_ctx_cfg_t`` per context,
 with a weight of 0 passed on as 1. An ABORT write sets a pending bit, and
