@@ -796,11 +796,12 @@ fault or negative slack. The files of each unit are written under
 
 The figures below were measured on the RTL and constraints of this
 revision by ``make pnr-UNIT``, then ``pnr-report-UNIT``, at the layout
-size, with ``fft`` at 16 points. The row of ``wipe`` was measured again
-after the wipe's kill check in the activation cycle, and the other rows
-on the revision before it, whose RTL of those units is the same. Every
-layout in the table was run on this RTL, because synthesis times the reset inputs (section 2.2), which
-changes the netlist of a unit with a reset even where its RTL is the same.
+size, with ``fft`` at 16 points. The row of ``wipe`` was measured after
+the wipe's kill check in the activation cycle, and the other rows on the
+revision before that check, whose RTL of those units is the same. Every
+layout was run again once synthesis timed the reset inputs (section 2.2),
+because that changes the netlist of a unit with a reset even where its
+RTL is the same.
 Cells are those of the routed netlist without tap and fill cells, macros
 excluded, and the synthesized count is that of ``pnr-synth-UNIT``. Area is
 that of the cells and macros, and slacks are the worst register, port and
@@ -1014,9 +1015,9 @@ outputs of a fakeram macro swapped, so the macros compared at their pins
 are checked as well. These altered copies were checked on earlier
 revisions.
 
-Every proof in the table ran on this revision, after its layout, beside
-other work on the eight-core machine. A proof time is the wall time of
-``make pnr-eq-UNIT``, the writing of the reference included.
+Every proof in the table ran right after its layout, on the same
+revision, beside other work on the eight-core machine. A proof time is the
+wall time of ``make pnr-eq-UNIT``, the writing of the reference included.
 
 5.5 Parts Not Laid Out
 ----------------------

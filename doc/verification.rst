@@ -250,10 +250,11 @@ and branch coverage.
 Each testbench has a folder ``dv/NAME`` with its file list and a
 ``tests.mk`` fragment. The shared environment classes are in ``dv/tb``,
 the transaction model in ``dv/model`` and the bound checker modules in
-``dv/checkers``. Test inputs that the project writes are kept in
-``dv/tests/cases``, and files taken from elsewhere in ``dv/tests/fixtures``.
-The macro models and the RAM wrapper assertions in ``dv/macros`` are added
-to every simulation, so file lists name only RTL and testbench files.
+``dv/checkers``. The testbenches make their inputs from their seeds, and
+the NumPy checks of the FFT read the frames that their simulation writes
+into its build folder. The macro models and the RAM wrapper assertions in
+``dv/macros`` are added to every simulation, so file lists name only RTL
+and testbench files.
 
 2.2 Test fragments
 ------------------
@@ -288,12 +289,12 @@ A test that starts the whole design from X is added with
 
     $(eval $(call sim_test_four_state,top_rx_four_state,dv/tb/tb_rx.f,tb,96,$(TOP_TB_MODEL),SBK_LAYOUT_SIZE,+SBK_TEST=four_state +SBK_SEED=96 +SBK_KNOWN_OUTPUTS))
 
-A check that is a script, such as a NumPy comparison of a test's dumped
-frames, is added with ``script_test``. It takes the test name, the command,
-run from the repository, and optional prerequisites such as the result of
-the simulation that writes its input::
+A check that is a script, such as a statistical run of the transaction
+model, is added with ``script_test``. It takes the test name, the command,
+run from the repository, and optional prerequisites such as the model that
+the command runs::
 
-    $(eval $(call script_test,fft_full_s1_numpy,$(FFT_NUMPY_CHECK),build/fft_full_s1/result))
+    $(eval $(call script_test,stats_false_alarm_short,$(STATS_FALSE) --seeds 4,$(STATS_MODEL)))
 
 The command passes when it exits with 0. Because make splits arguments at
 commas, a command that holds a comma is put in a variable first.
@@ -583,9 +584,11 @@ trials on the engine and compares each record with the model bit for bit.
 stands for the engine only while the engine test passes on the same
 configuration. ``top_ax_cold_start_short`` runs the same test at the layout
 size in the per-landing target, with five bins, one engine trial and three
-model trials. The layout size has one eighth of the samples per period, so
-its C/N0 is raised by 9 dB to keep the same signal-to-noise ratio per
-period.
+model trials. The layout size has one eighth of the samples per period,
+and its C/N0 is raised by 9 dB for that. The layout replica keeps less of
+the signal than the drop in samples accounts for (section 4 of
+``dv/tb/README.rst``), so the short test runs about 2.7 dB harder than
+38 dB-Hz at the full size.
 
 5.2 Statistical Acceptance
 --------------------------
@@ -964,11 +967,11 @@ were run. Their checks are given in the following table.
    ===== ================================== =============================== ============================
    Row   Line                               Fault                           Check
    ===== ================================== =============================== ============================
-   C20   rtl/sched/sbk_sched.sv:728         Credits of a context with       ``top_ax_sched_shares``
+   C20   rtl/sched/sbk_sched.sv:777         Credits of a context with       ``top_ax_sched_shares``
                                             work cleared
    C21   rtl/sched/sbk_sched_check.sv:203   Rate span loaded on every       ``top_ax_sched_mix``
                                             step but its own
-   C22   rtl/sched/sbk_sched.sv:773         Kill ``whole_job`` reset to 1   ``formal/mutants/C22.eqy``
+   C22   rtl/sched/sbk_sched.sv:822         Kill ``whole_job`` reset to 1   ``formal/mutants/C22.eqy``
    C23   rtl/regs/sbk_regs.sv:686           Abort left pending once taken   ``top_ax_isolation_abort``
    O18   rtl/sched/sbk_sched_job.sv:421     Job timer never started         ``top_ax_sched_timeout``
    O19   rtl/regs/sbk_regs_counters.sv:69   Record sums restarted at        ``top_rx_regs_rings``
@@ -1179,9 +1182,10 @@ A proof is unbounded when it holds from every reachable state. A bounded
 proof holds for the stated number of cycles from reset. The run times are
 the wall-clock times that ``make formal`` reported for each proof on the
 8-core machine while other jobs kept it at a load average of 50 to 80, so on
-an idle machine they are shorter. Every proof is given 540 s. The whole
-target took 13.8 minutes there, and three proofs reached their limit
-(``formal_async_fifo_order``, ``formal_ingest_ax_order`` and
+an idle machine they are shorter. Every proof script gives its engine
+540 s, but for the kill filter's 1,800 s, and make stops any proof after
+600 s. The whole target took 13.8 minutes there, and three proofs reached
+their limit (``formal_async_fifo_order``, ``formal_ingest_ax_order`` and
 ``formal_sched_queue_owner``). Run again three at a time they passed, and
 their times below are from that run. The two ring cover tasks were
 shortened after the full run, and their times are from a run of the two

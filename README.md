@@ -130,9 +130,9 @@ measured on this revision.
 | Bin interval, offload, full size, dual E5a (20-chip data, 100-chip pilot), K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval_e5a_dual`) | 262,195 cycles, of which 16,345 the combiner's hold (16,384 calculated) | none stated |
 | Bin interval, the same for pilot E5a, K = 20 | `make acceptance` (`top_ax_bin_interval_e5a_pilot`) | 344,142 cycles, of which 16,462 the combiner's hold (16,384 calculated) | none stated |
 | Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,233,321 cycles | pass |
-| Bin interval at the layout size, K = 10 | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | 35,000 cycles (the full-size target scaled by N) |
-| Combiner cycles per phase, dual L5, K = 10 | `make test` (`comb_rate_s4`) | 10.00 | 12 |
-| Combiner cycles per phase, exhaustive, K = 10 | `make test` (`comb_mode_rate_s23`) | 8.00 | 12 |
+| Bin interval at the layout size, K = 10 | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | none stated, checked against 35,000 cycles (the full-size target scaled by N) |
+| Combiner cycles per phase, dual L5, K = 10 | `make test` (`comb_rate_s4`) | 10.00 | none stated, checked against 12 (the architecture's budget) |
+| Combiner cycles per phase, exhaustive, K = 10 | `make test` (`comb_mode_rate_s23`) | 8.00 | none stated, checked against 12 |
 | Hypotheses per phase, dual L5, K = 10 | `make test` (`comb_*`, `model_numpy`) | 76 | 76 |
 | Accesses per phase, L5 pilot, K = 20 | `make test` (`model_numpy`, `comb_*`, `top_ax_l5_pilot_k20`) | 180 | 180 |
 | Per-phase false-alarm rate on noise only, exhaustive, K = 6, T = 747/16 for P_fa = 10^-2, layout size, engine, records bit-exact | `make test` (`top_ax_false_alarm`) | 0.0101 (166 of 16,384 phases) | 0.005 to 0.02 |
@@ -155,7 +155,7 @@ measured on this revision.
 | Use case 3, aborts, timeouts and read errors of one or two contexts as another context's job starts, every record against the model | `make test` (`top_ax_hang_random*`, `top_ax_abort_pair_*`, `top_ax_abort_after_submit`, `top_ax_*_before_start`, `top_ax_starved_kill`, `top_ax_full_rate_kill`) | every record bit-exact, every job ended with a record | bit-exact, no hang |
 | Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 5 proved equivalent (C22 among them), 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, job engine end, issue, commit order and stop bound, result rings of both builds (record order, each entry written once), receiver snapshot-slot owners, peak-unit kill filter of one and of four contexts (unbounded), with a cover task that reaches the first cycle of a fence; AXI beat order (bounded, 28 cycles) | `make formal` | 29 passed, 0 failed | all pass |
-| Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | within 0.5 dB |
+| Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | none stated, checked within 0.5 dB |
 | Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit; of 187 runs only the three known failures fail | 90 % lines, 90 % branches, every point hit |
 | `.ci/run` in a clean clone, two cores (`taskset -c 0,1 bash .ci/run`), with the coverage runs of a small machine | `.ci/run` | 101.9 minutes, on the revision before the priority tests, the combiner split and the smaller set of unit coverage models | 100 minutes |
 | `.ci/run` in a clean clone with six of the eight cores (`nproc` 6), every coverage run | `.ci/run` | 65.6 minutes on an earlier revision, with two cores taken by other work | half an hour |
