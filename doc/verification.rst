@@ -543,16 +543,16 @@ software reads it from its result ring.
      - top_ax_kill_offsets, _mid, _wide and _far (0 to 12 every cycle, 13 to 23 every second cycle, 32 to 200 every 16), top_ax_kill_offsets_sweep_0 to _7 (acceptance, every cycle)
    * - Priority arrival at every cycle around a discard in the discarding context, its kill landing up to the discard
      - top_ax_kill_own_context (every third cycle from 36 before the discard to 3 after), top_ax_kill_own_context_sweep (acceptance, every cycle to 4 after)
-   * - Aborts of two contexts as a third context's job starts, and an abort, timeout or read error of one context against another context's job start, every record bit-exact and no job left without a record
-     - top_ax_abort_pair_start, top_ax_kill_before_start, top_ax_timeout_before_start, top_ax_axi_error_before_start (every cycle from 40 before the kill to 60 after), top_ax_abort_before_start_sweep_0 to _3 and the same for timeout and axi_error (acceptance, every cycle from 200 before to 1,199 after)
+   * - Aborts of two contexts as a third context's job starts, and an abort, timeout or read error of one context against another context's job start, every SUBMIT at its planned offset from the kill, every record bit-exact and no job left without a record
+     - top_ax_abort_pair_start, top_ax_kill_before_start, top_ax_timeout_before_start, top_ax_axi_error_before_start (every cycle from 40 before the kill to 60 after), top_ax_abort_before_start_sweep_0 to _3 and the same for timeout and axi_error (acceptance, every cycle from 200 before to 1,199 after). Before an abort the SUBMIT and the ABORT share the one APB master, so the offsets from 26 to 6 cycles before the kill are left out and an abort is swept up to 27 cycles before its kill and from 5 before it on
    * - Abort inside a forward frame starved of snapshot reads, or fed at full rate, with another context's job queued behind it, both records bit-exact and no job left without a record
      - top_ax_starved_kill, top_ax_full_rate_kill (abort from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
    * - Random aborts, timeouts and read errors with another context's job submitted close to the kill, under random weights, priority bits and read latency up to 600 cycles, every record bit-exact and no job left without a record
      - top_ax_hang_random (30 rounds), top_ax_hang_random_s21, _s1, _s27 and _s26 (seeds whose starting job's first wipe frame reaches the multiplier feed while it fills a killed frame)
    * - Aborts of two contexts in consecutive APB transfers inside a forward frame fed at full rate, with a third context's job submitted 70 cycles later, every record bit-exact and no job left without a record
      - top_ax_abort_pair_full_rate (aborts from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
-   * - Abort 0 to 29 cycles after a submission, while the job's first block is on its way to the wipe, with another context's job submitted in the next APB transfer, both records bit-exact and no job left without a record
-     - top_ax_abort_after_submit (every cycle)
+   * - Abort 0 to 29 cycles after the PREADY of a submission, while the job's first block is on its way to the wipe, with another context's job submitted in the next APB transfer, the victim ABORTED or FLUSHED up to 19 cycles and ABORTED from 20, both records bit-exact and no job left without a record
+     - top_ax_abort_after_submit (every cycle, each gap measured)
    * - Timeout behind a full ring, against an abort and while held
      - top_ax_timeout_cases
    * - Abort, timeout and read error before the noise pass commits, records word for word

@@ -10,6 +10,7 @@ class sbk_apb_driver;
   bit                   busy;
   longint unsigned      transfers;
   longint unsigned      setup_cycle;
+  longint unsigned      ready_cycle;
 
   function new(virtual sbk_tb_apb_if vif, virtual sbk_tb_sys_if sys);
     this.vif = vif;
@@ -58,7 +59,8 @@ class sbk_apb_driver;
       end
     end while (vif.pready !== 1'b1);
 
-    rdata = vif.prdata;
+    ready_cycle = sbk_hub::core_cycle;
+    rdata       = vif.prdata;
     error = vif.pslverr;
     vif.psel    <= 1'b0;
     vif.penable <= 1'b0;

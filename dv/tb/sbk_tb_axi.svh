@@ -43,12 +43,14 @@ class sbk_axi_memory;
   sbk_axi_request  open_requests[$];
   bit              match_requests = 1'b1;
 
-  // error injection on the first burst of a chosen bin
+  // error injection on the first burst of a chosen bin, at a fixed beat
+  // when error_beat is not negative
   bit              inject_armed;
   sbk_tag_t        inject_tag;
   bit              injected;
   bit              rearm_killed;
   bit              rearmed;
+  int              error_beat = -1;
 
   // read data of an address range held back after a number of its bursts
   bit              hold_armed;
@@ -236,6 +238,7 @@ class sbk_axi_memory;
               && tag.ctx == inject_tag.ctx && tag.job == inject_tag.job && tag.bin == inject_tag.bin) begin
             burst.error      = 1'b1;
             burst.error_beat = $urandom_range(15, 0);
+            if (error_beat >= 0) burst.error_beat = error_beat;
             injected         = 1'b1;
             $display("[%0t] AXI error injected at 0x%010h beat %0d for ctx %0d job %0d bin %0d",
                      $time, vif.araddr, burst.error_beat, tag.ctx, tag.job, tag.bin);

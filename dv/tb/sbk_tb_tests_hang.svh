@@ -6,7 +6,8 @@
   // Helpers
   // ===========================================================================
 
-  localparam int HANG_LIMIT = 60000;
+  localparam int HANG_LIMIT   = 60000;
+  localparam int TIMEOUT_TICK = 1024;
 
   // Every context at weight 1 with no priority, rings of 16 entries
   task automatic flat_contexts();
@@ -100,8 +101,9 @@
   // Context 0 holds a two-bin and a one-bin job and context 1 a two-bin job,
   // all pilot mode at K = 1. Both contexts are aborted in consecutive APB
   // transfers a few cycles after context 1's noise pass takes its slot, and
-  // a one-bin job is submitted to context 2 as soon as the third record has
-  // been written. Each round places the aborts one cycle later.
+  // a one-bin job is submitted to context 2 seven cycles (+SBK_SUBMIT_GAP)
+  // after the ring write of the round's third record. Each round places the
+  // aborts one cycle later.
   task automatic test_abort_pair_start();
     sbk_job          jobs[$];
     sbk_job          later;
@@ -168,19 +170,32 @@
   // ===========================================================================
 
   // Context 0 runs a two-bin pilot job that an abort, a timeout of one unit
-  // or a read error on bin 1 ends. The AXI timing is fixed, so every replay
-  // repeats cycle for cycle up to the starter's submission. A one-bin pilot
-  // job of context 1 is submitted at each offset of a range around the
-  // calibrated kill, which moves its noise pass from before the kill to
-  // after the killed frames have drained. Both records are compared with
-  // the model, and a job with no record within the limit is a hang. Its
-  // context is then aborted so that the sweep goes on.
+  // or a read error on bin 1 ends. A one-bin pilot job of context 1 is
+  // submitted at each offset of a range around the kill, which moves its
+  // noise pass from before the kill to after the killed frames have
+  // drained. The offset runs from the kill on kill_bus to the SUBMIT's
+  // setup cycle, and a measured offset other than the planned one fails the
+  // round. Both records are compared with the model, and a job with no
+  // record within the limit is a hang. Its context is then aborted so that
+  // the sweep goes on.
+  //
+  // The kill must repeat cycle for cycle in every replay. The AXI timing and
+  // the beat of the read error are therefore fixed, and every replay submits
+  // the victim at the calibration's phase of the 1,024-cycle timeout tick.
+  //
+  // One APB master cannot place every offset before an abort. The SUBMIT
+  // must reach its PREADY by the ABORT's setup cycle, and a SUBMIT after the
+  // ABORT starts no earlier than the ABORT's PREADY. A calibration replay
+  // measures both transfers, and the offsets in between are left out of the
+  // plan. At the layout size they run from 26 to 6 cycles before the kill,
+  // so an abort is swept up to 27 cycles before its kill and from 5 cycles
+  // before it on. A timeout or read error leaves no gap.
   task automatic test_kill_before_start();
     sbk_job          victim;
     sbk_job          starter;
     sbk_job          jobs[$];
-    sbk_tag_t        tag;
     string           kind;
+    int              planned[$];
     int              offsets[$];
     int              first_offset;
     int              last_offset;
@@ -192,13 +207,20 @@
     int              landing;
     int              landing_low;
     int              landing_high;
+    int              measured;
+    int              unplaced_first;
+    int              unplaced_last;
+    longint unsigned phase;
     longint unsigned first;
     longint unsigned kill_offset;
+    longint unsigned abort_delay;
+    longint unsigned abort_length;
+    longint unsigned submit_length;
     longint unsigned abort_cycle;
     longint unsigned submit_cycle;
     longint unsigned killed;
+    longint unsigned aborted;
     longint unsigned setup;
-    longint unsigned unused;
     bit              hung;
 
     if (!offload) $fatal(1, "kill_before_start runs in the offload build");
@@ -210,8 +232,8 @@
     if (!$value$plusargs("SBK_FINE_LAST=%d", fine_last)) fine_last = -1;
     if (!$value$plusargs("SBK_KILL_AFTER=%d", kill_after)) kill_after = 1500;
     if (!(kind inside {"abort", "timeout", "axi_error"})) $fatal(1, "kill_before_start: unknown kill %s", kind);
-    for (int d = first_offset; d <= last_offset; d += step) offsets.push_back(d);
-    for (int d = fine_first; d <= fine_last; d++) offsets.push_back(d);
+    for (int d = first_offset; d <= last_offset; d += step) planned.push_back(d);
+    for (int d = fine_first; d <= fine_last; d++) planned.push_back(d);
 
     fixed_axi_timing();
     flat_contexts();
@@ -219,67 +241,81 @@
 
     victim  = short_job("start_victim", 0, 2, 1, 1'b1);
     starter = short_job("start_job", 1, 1, 1, 1'b1);
+    if (kind == "axi_error") env.axi.error_beat = $urandom_range(15, 0);
+
+    // calibration: the victim alone, then for an abort the starter's SUBMIT
+    // length 200 cycles ahead of the ABORT
+    phase = 0;
+    kill_start_round("start_calibration", kind, victim, null, jobs, phase, first);
+    if (kind == "abort") begin
+      wait_until(first + longint'(kill_after));
+      abort_now(0, aborted);
+      abort_length = env.apb.ready_cycle - aborted;
+    end
+    while (job_kill_cycle(0, jobs[0].number, first) == 0) @(posedge env.sys.core_clk);
+    killed      = job_kill_cycle(0, jobs[0].number, first);
+    kill_offset = killed - first;
+    env.wait_records(1);
+    $display("[%0t] kill_before_start: %s kill %0d cycles after the victim's first slot", $time, kind, kill_offset);
+
+    unplaced_first = 1;
+    unplaced_last  = 0;
+    if (kind == "abort") begin
+      abort_delay = killed - aborted;
+      kill_start_round("start_submit_length", kind, victim, starter, jobs, phase, first);
+      wait_until(first + longint'(kill_after) - 200);
+      send_submit(jobs[1], setup);
+      submit_length = env.apb.ready_cycle - setup;
+      wait_until(first + longint'(kill_after));
+      abort_now(0, aborted);
+      check_accepted(jobs[1]);
+      env.wait_records(2);
+      killed = job_kill_cycle(0, jobs[0].number, first);
+      if (killed - first != kill_offset || aborted - first != longint'(kill_after))
+        `SBK_ERROR(("kill_before_start: calibration kill %0d cycles after the first slot and ABORT at %0d, expected %0d and %0d",
+                    killed - first, aborted - first, kill_offset, kill_after));
+      unplaced_first = -int'(abort_delay + submit_length) + 1;
+      unplaced_last  = int'(abort_length) - int'(abort_delay) - 1;
+      $display("[%0t] kill_before_start: kill %0d cycles after the ABORT's setup, ABORT %0d and SUBMIT %0d cycles to PREADY, offsets %0d to %0d left out",
+               $time, abort_delay, abort_length, submit_length, unplaced_first, unplaced_last);
+    end
+    foreach (planned[p])
+      if (planned[p] < unplaced_first || planned[p] > unplaced_last) offsets.push_back(planned[p]);
 
     landing_low  = 1 << 30;
     landing_high = -(1 << 30);
-    kill_offset  = 0;
-    for (int round = -1; round < offsets.size(); round++) begin
-      jobs.delete();
-      jobs.push_back(replay_job($sformatf("start_%0d_victim", round < 0 ? 0 : offsets[round]), victim));
-      if (round >= 0) jobs.push_back(replay_job($sformatf("start_%0d_job", offsets[round]), starter));
-      if (kind == "abort") jobs[0].end_status = STATUS_ABORTED;
-      else if (kind == "timeout") jobs[0].end_status = STATUS_TIMEOUT;
-      else begin
-        jobs[0].expect_axi_error = 1'b1;
-        jobs[0].fail_bin         = 1;
-        tag     = '0;
-        tag.ctx = 2'd0;
-        tag.job = 8'(env.next_job[0]);
-        tag.bin = 8'd1;
-        env.axi.arm_error(tag);
-      end
-      if (round >= 0) env.write_descriptor(1, jobs[1].cfg);
-      env.submit_job(jobs[0]);
-      wait_first_slot(0, jobs[0].number, 400000, first, jobs[0].submit_cycle);
-
-      // calibration: the victim's kill after its first slot
-      if (round < 0) begin
-        if (kind == "abort") begin
-          wait_until(first + longint'(kill_after));
-          abort_now(0, unused);
-        end
-        while (job_kill_cycle(0, jobs[0].number, first) == 0) @(posedge env.sys.core_clk);
-        killed      = job_kill_cycle(0, jobs[0].number, first);
-        kill_offset = killed - first;
-        $display("[%0t] kill_before_start: %s kill %0d cycles after the victim's first slot", $time, kind,
-                 kill_offset);
-        env.wait_records(1);
-        continue;
-      end
-
-      // the starter's SUBMIT and the ABORT in the order of their cycles
+    foreach (offsets[round]) begin
+      kill_start_round($sformatf("start_%0d", offsets[round]), kind, victim, starter, jobs, phase, first);
       fork
         watch_first_read(jobs[1].cfg.base, jobs[1].cfg.base + 40'(jobs[1].cfg.length), 64'(HANG_LIMIT));
       join_none
+
+      // the starter's SUBMIT and the ABORT in the order of their cycles
       abort_cycle  = first + longint'(kill_after);
       submit_cycle = first + kill_offset + longint'(offsets[round]);
       if (kind == "abort" && abort_cycle <= submit_cycle) begin
         wait_until(abort_cycle);
-        abort_now(0, unused);
+        abort_now(0, aborted);
       end
       wait_until(submit_cycle);
-      submit_staged(jobs[1], setup);
+      send_submit(jobs[1], setup);
       if (kind == "abort" && abort_cycle > submit_cycle) begin
         wait_until(abort_cycle);
-        abort_now(0, unused);
+        abort_now(0, aborted);
       end
+      check_accepted(jobs[1]);
       wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
 
-      killed = job_kill_cycle(0, jobs[0].number, first);
+      killed   = job_kill_cycle(0, jobs[0].number, first);
+      measured = int'(longint'(setup) - longint'(killed));
       $display("[%0t] kill_before_start: offset %0d, SUBMIT %0d cycles from the %s kill, first noise-pass read %0d cycles after it%s",
-               $time, offsets[round], longint'(setup) - longint'(killed), kind,
-               longint'(first_read) - longint'(killed), hung ? ", no record" : "");
-      if (killed == 0) `SBK_ERROR(("kill_before_start: offset %0d, the victim's job was not killed", offsets[round]));
+               $time, offsets[round], measured, kind, longint'(first_read) - longint'(killed), hung ? ", no record" : "");
+      if (killed == 0)
+        `SBK_ERROR(("kill_before_start: offset %0d, the victim's job was not killed", offsets[round]));
+      else if (measured != offsets[round])
+        `SBK_ERROR(("kill_before_start: SUBMIT %0d cycles from the kill, planned %0d", measured, offsets[round]));
+      if (kind == "abort" && aborted != abort_cycle)
+        `SBK_ERROR(("kill_before_start: offset %0d, ABORT %0d cycles late", offsets[round], aborted - abort_cycle));
       if (hung) begin
         hangs.push_back(offsets[round]);
         show_timeline(killed - 200, killed + 3000);
@@ -307,6 +343,41 @@
              $time, kind, offsets.size(), landing_low, landing_high, hangs.size());
     foreach (hangs[h])
       `SBK_ERROR(("kill_before_start: no record with the SUBMIT %0d cycles from the %s kill", hangs[h], kind));
+  endtask
+
+  // Replays of the victim and the staged starter. The victim's SUBMIT waits
+  // for the first round's phase of the timeout tick, and its first slot is
+  // returned.
+  task automatic kill_start_round(string label, string kind, sbk_job victim, sbk_job starter, ref sbk_job jobs[$],
+                                  ref longint unsigned phase, output longint unsigned first);
+    sbk_tag_t        error_tag;
+    longint unsigned setup;
+
+    jobs.delete();
+    jobs.push_back(replay_job({label, "_victim"}, victim));
+    if (kind == "abort") jobs[0].end_status = STATUS_ABORTED;
+    else if (kind == "timeout") jobs[0].end_status = STATUS_TIMEOUT;
+    else begin
+      jobs[0].expect_axi_error = 1'b1;
+      jobs[0].fail_bin         = 1;
+      error_tag     = '0;
+      error_tag.ctx = 2'd0;
+      error_tag.job = 8'(env.next_job[0]);
+      error_tag.bin = 8'd1;
+      env.axi.arm_error(error_tag);
+    end
+    if (starter != null) begin
+      jobs.push_back(replay_job({label, "_job"}, starter));
+      env.write_descriptor(1, jobs[1].cfg);
+    end
+
+    env.write_descriptor(0, jobs[0].cfg);
+    if (phase != 0)
+      while ((sbk_hub::core_cycle - phase) % TIMEOUT_TICK != 0) @(posedge env.sys.core_clk);
+    send_submit(jobs[0], setup);
+    if (phase == 0) phase = setup;
+    check_accepted(jobs[0]);
+    wait_first_slot(0, jobs[0].number, 400000, first, jobs[0].submit_cycle);
   endtask
 
   // ===========================================================================
@@ -581,8 +652,9 @@
 
   // Context 0's one-bin pilot job reads its snapshot at a short fixed
   // latency, so the forward frame of its noise pass is fed at full rate.
-  // Context 1's one-bin pilot job is submitted at the victim's first read
-  // burst. Both contexts are aborted in consecutive APB transfers while that
+  // Context 1's one-bin pilot job is written once the victim's first read
+  // burst is seen, so its SUBMIT follows that burst by its 16 descriptor
+  // writes. Both contexts are aborted in consecutive APB transfers while that
   // frame is fed, and a one-bin pilot job of context 2 is submitted 70 cycles
   // after the second ABORT. Each round replays the three jobs with the
   // aborts one step later. Every record is compared with the model, and a
@@ -679,21 +751,32 @@
   // Abort right after a submission
   // ===========================================================================
 
-  // Context 0's two-bin pilot job is aborted 0 to 29 cycles after its SUBMIT,
-  // while its first block is still on its way to the wipe, and context 1's
-  // staged one-bin job is submitted in the next APB transfer. Each round
-  // places the ABORT one cycle later. Both records are compared with the
-  // model, and a job with no record within the limit is a hang.
+  // Context 0's two-bin pilot job is aborted 0 to 29 cycles after its
+  // SUBMIT, and context 1's staged one-bin job is submitted in the next APB
+  // transfer. The gap runs from the SUBMIT's PREADY cycle to the ABORT's
+  // setup cycle, so gap 0 puts the ABORT in the transfer right after the
+  // SUBMIT. Both descriptors are staged and the status reads come last, so
+  // the three writes have no idle cycle between them. Each round places the
+  // ABORT one cycle later, and a measured gap other than the planned one
+  // fails the round.
+  //
+  // A job begins within 20 cycles of its acceptance, and before that the
+  // abort finds it queued. Up to a gap of 19 the victim may therefore end
+  // ABORTED or FLUSHED, and from 20 on it must end ABORTED.
   task automatic test_abort_after_submit();
     sbk_job          victim;
     sbk_job          starter;
     sbk_job          jobs[$];
     int              first_gap;
     int              last_gap;
+    int              measured;
     int              hangs[$];
+    int              flushed;
     longint unsigned submitted;
+    longint unsigned accepted;
+    longint unsigned aborted;
     longint unsigned setup;
-    longint unsigned unused;
+    sbk_status_e     ended;
     bit              hung;
 
     if (!offload) $fatal(1, "abort_after_submit runs in the offload build");
@@ -704,33 +787,53 @@
     victim  = short_job("early_victim", 0, 2, 1, 1'b1);
     starter = short_job("early_job", 1, 1, 1, 1'b1);
 
+    flushed = 0;
     for (int gap = first_gap; gap <= last_gap; gap++) begin
       jobs.delete();
       jobs.push_back(replay_job($sformatf("early_%0d_victim", gap), victim));
       jobs.push_back(replay_job($sformatf("early_%0d_job", gap), starter));
-      jobs[0].end_status = STATUS_ABORTED;
+      if (gap < 20) jobs[0].abort_or_flush = 1'b1;
+      else          jobs[0].end_status     = STATUS_ABORTED;
 
-      // staged starter, victim, ABORT, then the starter's SUBMIT
+      // staged descriptors
+      env.write_descriptor(0, jobs[0].cfg);
       env.write_descriptor(1, jobs[1].cfg);
-      env.submit_job(jobs[0]);
-      submitted = sbk_hub::core_cycle;
-      wait_until(submitted + longint'(gap));
-      abort_now(0, unused);
-      submit_staged(jobs[1], setup);
-      $display("[%0t] abort_after_submit: ABORT %0d cycles after the victim's SUBMIT, other SUBMIT at %0d",
-               $time, gap, setup);
+
+      // SUBMIT, ABORT and SUBMIT, then the status reads
+      send_submit(jobs[0], submitted);
+      accepted = env.apb.ready_cycle;
+      wait_until(accepted + longint'(gap));
+      abort_now(0, aborted);
+      send_submit(jobs[1], setup);
+      check_accepted(jobs[0]);
+      check_accepted(jobs[1]);
+      measured = int'(longint'(aborted) - longint'(accepted));
+      if (measured != gap)
+        `SBK_ERROR(("abort_after_submit: ABORT %0d cycles after the SUBMIT's PREADY, planned %0d", measured, gap));
 
       wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
+      ended = sbk_status_e'(jobs[0].got[0][19:16]);
+      $display("[%0t] abort_after_submit: gap %0d, ABORT setup %0d cycles after the SUBMIT's PREADY at %0d, %s",
+               $time, gap, measured, accepted, hung ? "no record" : $sformatf("victim %s", ended.name()));
       if (hung) begin
         hangs.push_back(gap);
+        show_timeline(submitted - 200, submitted + 3000);
       end else begin
         foreach (jobs[j])
           if (!jobs[j].matched)
             `SBK_ERROR(("abort_after_submit: gap %0d, record of %s differs from the model", gap, jobs[j].name));
+        if (!(ended inside {STATUS_ABORTED, STATUS_FLUSHED}) || (gap >= 20 && ended != STATUS_ABORTED))
+          `SBK_ERROR(("abort_after_submit: gap %0d, the victim ended %s", gap, ended.name()));
+        if (jobs[1].got[0][19:16] != STATUS_OK)
+          `SBK_ERROR(("abort_after_submit: gap %0d, the other job ended with status %0d", gap,
+                      jobs[1].got[0][19:16]));
+        flushed += (ended == STATUS_FLUSHED);
       end
       checks++;
     end
 
+    $display("[%0t] abort_after_submit: gaps %0d to %0d, victim flushed in %0d rounds", $time, first_gap, last_gap,
+             flushed);
     foreach (hangs[h])
       `SBK_ERROR(("abort_after_submit: no record with the ABORT %0d cycles after the victim's SUBMIT", hangs[h]));
   endtask

@@ -86,8 +86,14 @@
   // SUBMIT of a staged descriptor with no idle cycle, returning the cycle
   // of its setup phase
   task automatic submit_staged(sbk_job job, output longint unsigned setup);
+    send_submit(job, setup);
+    check_accepted(job);
+  endtask
+
+  // SUBMIT alone, so that another transfer can follow it with no idle
+  // cycle before its status is read
+  task automatic send_submit(sbk_job job, output longint unsigned setup);
     bit [31:0] unused;
-    bit [31:0] status;
     bit        error;
     job.number       = env.next_job[job.ctx];
     job.submit_cycle = sbk_hub::core_cycle;
@@ -96,6 +102,10 @@
     if (error) `SBK_ERROR(("%s: ctx %0d submission refused with PSLVERR", name, job.ctx));
     env.sb.expect_job(job);
     env.next_job[job.ctx]++;
+  endtask
+
+  task automatic check_accepted(sbk_job job);
+    bit [31:0] status;
     env.apb.read_ok(ctx_reg(job.ctx, CTX_SUBMIT_STAT), status);
     if (status[3:0] != SUBMIT_ACCEPTED || status[15:8] != 8'(job.number))
       `SBK_ERROR(("%s: SUBMIT_STATUS 0x%08h, expected job %0d accepted", name, status, job.number));

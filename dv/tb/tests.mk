@@ -153,8 +153,9 @@ $(eval $(call top_test,kill_own_context,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+
 
 # Aborts of two contexts as a third context's job starts, kills of one
 # context with another context's job submitted from 200 cycles before to
-# 1,200 after, every cycle from 40 before to 60 after, and aborts inside a
-# forward frame starved of reads or fed at full rate with another job queued
+# 1,200 after, every cycle from 40 before to 60 after (26 to 6 before an
+# abort left out), and aborts inside a forward frame starved of reads or fed
+# at full rate with another job queued
 $(eval $(call top_test,abort_pair_start,ax,abort_pair_start,171,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=400000))
 $(eval $(call top_test,kill_before_start,ax,kill_before_start,172,SBK_LAYOUT_SIZE,+SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=6000000))
 $(eval $(call top_test,timeout_before_start,ax,kill_before_start,173,SBK_LAYOUT_SIZE,+SBK_KILL_KIND=timeout +SBK_START_STEP=32 +SBK_FINE_FIRST=-40 +SBK_FINE_LAST=60 +SBK_MAX_CYCLES=5000000))
@@ -176,8 +177,8 @@ $(eval $(call top_test,hang_random_s26,ax,hang_random,26,SBK_LAYOUT_SIZE,+SBK_RO
 # context's job submitted 70 cycles after the second
 $(eval $(call top_test,abort_pair_full_rate,ax,abort_pair_full_rate,177,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=3000000))
 
-# An abort 0 to 29 cycles after the victim's submission, with another
-# context's job submitted right after it
+# An abort 0 to 29 cycles after the PREADY of the victim's SUBMIT, with
+# another context's job submitted right after it
 $(eval $(call top_test,abort_after_submit,ax,abort_after_submit,178,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=3000000))
 
 # The E5a pilot job on further seeds
@@ -257,7 +258,8 @@ $(eval $(call top_test,kill_offsets_sweep_7,ax,kill_offsets,108,SBK_LAYOUT_SIZE,
 $(eval $(call top_test,kill_own_context_sweep,ax,kill_own_context,97,SBK_LAYOUT_SIZE,+SBK_KILL_FIRST=-36 +SBK_KILL_LAST=4))
 
 # Kills of one context with another context's job submitted at every cycle
-# from 200 before to 1,199 after, in four parts for each kind of kill
+# from 200 before to 1,199 after (26 to 6 before an abort left out), in four
+# parts for each kind of kill
 $(foreach kind,abort timeout axi_error,$(foreach part,0 1 2 3,$(eval $(call top_test,$(kind)_before_start_sweep_$(part),ax,kill_before_start,18$(part),SBK_LAYOUT_SIZE,+SBK_KILL_KIND=$(kind) +SBK_START_FIRST=0 +SBK_START_LAST=-1 +SBK_FINE_FIRST=$(shell echo $$((350 * $(part) - 200))) +SBK_FINE_LAST=$(shell echo $$((350 * $(part) + 149))) +SBK_MAX_CYCLES=20000000))))
 
 # Idle cycles at job boundaries of 12-bin jobs over 208 slots, as measured
