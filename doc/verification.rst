@@ -547,8 +547,8 @@ software reads it from its result ring.
      - top_ax_abort_pair_start, top_ax_kill_before_start, top_ax_timeout_before_start, top_ax_axi_error_before_start (every cycle from 40 before the kill to 60 after), top_ax_abort_before_start_sweep_0 to _3 and the same for timeout and axi_error (acceptance, every cycle from 200 before to 1,199 after). Before an abort the SUBMIT and the ABORT share the one APB master, so the offsets from 26 to 6 cycles before the kill are left out and an abort is swept up to 27 cycles before its kill and from 5 before it on
    * - Abort inside a forward frame starved of snapshot reads, or fed at full rate, with another context's job queued behind it, both records bit-exact and no job left without a record
      - top_ax_starved_kill, top_ax_full_rate_kill (abort from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
-   * - Random aborts, timeouts and read errors with another context's job submitted close to the kill, under random weights, priority bits and read latency up to 600 cycles, every record bit-exact and no job left without a record
-     - top_ax_hang_random (30 rounds), top_ax_hang_random_s21, _s1, _s27 and _s26 (seeds whose starting job's first wipe frame reaches the multiplier feed while it fills a killed frame)
+   * - Random aborts, timeouts and read errors with another context's job submitted close to the kill, under random weights, priority bits and read latency up to 600 cycles, every record bit-exact, no job left without a record, and the victim killed unless a timeout finds its last bin committed within its bound
+     - top_ax_hang_random (30 rounds), top_ax_hang_random_s21, _s1, _s27 and _s26 (each with a round whose starting job requests its first burst before the last beat of a frame killed at the FFT input and follows that frame there, checked with +SBK_FILL_ROUNDS)
    * - Aborts of two contexts in consecutive APB transfers inside a forward frame fed at full rate, with a third context's job submitted 70 cycles later, every record bit-exact and no job left without a record
      - top_ax_abort_pair_full_rate (aborts from 1,100 to 1,900 cycles after the victim's first read burst, every 100th cycle)
    * - Abort 0 to 29 cycles after the PREADY of a submission, while the job's first block is on its way to the wipe, with another context's job submitted in the next APB transfer, the victim ABORTED or FLUSHED up to 19 cycles and ABORTED from 20, both records bit-exact and no job left without a record

@@ -54,6 +54,15 @@
     return 0;
   endfunction
 
+  // First whole-job kill of a job from a cycle on, or 0
+  function longint unsigned whole_kill_cycle(int ctx, int job, longint unsigned from_cycle);
+    foreach (sbk_hub::kills[i])
+      if (sbk_hub::kills[i].cycle >= from_cycle && sbk_hub::kills[i].whole_job
+          && sbk_hub::kills[i].tag.ctx == 2'(ctx) && sbk_hub::kills[i].tag.job == 8'(job))
+        return sbk_hub::kills[i].cycle;
+    return 0;
+  endfunction
+
   // ABORT written in the next APB transfer, with no idle cycle
   task automatic abort_now(int ctx, output longint unsigned setup);
     bit [31:0] unused;
@@ -475,27 +484,65 @@
       `SBK_ERROR(("starved_kill: no record with the ABORT %0d cycles after the victim's first read", hangs[h]));
   endtask
 
-  // First signal frame of a job at the FFT input from a cycle on, or that
-  // cycle once the job has no more
-  task automatic wait_signal_frame(int ctx, int job, longint unsigned from_cycle, output longint unsigned cycle);
+  // First signal frame of a job at the FFT input from a cycle on. A job
+  // that ends first, or no frame within the limit, is an error.
+  task automatic wait_signal_frame(sbk_job job, longint unsigned from_cycle, output longint unsigned cycle);
     int index;
     index = 0;
     wait_until(from_cycle);
     forever begin
       for (; index < sbk_hub::fft_frames.size(); index++)
         if (sbk_hub::fft_frames[index].cycle >= from_cycle && sbk_hub::fft_frames[index].kind == FRAME_SIGNAL
-            && sbk_hub::fft_frames[index].tag.ctx == 2'(ctx) && sbk_hub::fft_frames[index].tag.job == 8'(job)) begin
+            && sbk_hub::fft_frames[index].tag.ctx == 2'(job.ctx)
+            && sbk_hub::fft_frames[index].tag.job == 8'(job.number)) begin
           cycle = sbk_hub::fft_frames[index].cycle;
           return;
         end
-      if (env.sb.pending[ctx].size() == 0 || env.sb.pending[ctx][0].number != job
+      if (last_bin_commit(job) != 0 || whole_kill_cycle(job.ctx, job.number, job.submit_cycle) != 0
           || sbk_hub::core_cycle - from_cycle > 64'(HANG_LIMIT)) begin
+        `SBK_ERROR(("%s: no signal frame of %s from cycle %0d on", name, job.name, from_cycle));
         cycle = sbk_hub::core_cycle;
         return;
       end
       @(posedge env.sys.core_clk);
     end
   endtask
+
+  // Cycle of the last beat of a frame at the FFT input, or 0 while the
+  // frame is still open
+  function longint unsigned frame_end(longint unsigned start);
+    longint unsigned left;
+    longint unsigned from;
+    left = FRAME_CYCLES;
+    foreach (sbk_hub::fft_busy[i]) begin
+      if (sbk_hub::fft_busy[i].last < start) continue;
+      from = (sbk_hub::fft_busy[i].first > start) ? sbk_hub::fft_busy[i].first : start;
+      if (sbk_hub::fft_busy[i].last - from + 1 >= left) return from + left - 1;
+      left -= sbk_hub::fft_busy[i].last - from + 1;
+    end
+    return 0;
+  endfunction
+
+  // The signal frame at the FFT input in the cycle of a kill is killed, the
+  // starter's first burst is requested before that frame's last beat, and
+  // the starter's first frame is the next one at the FFT input
+  function bit read_during_fill(sbk_job starter, longint unsigned killed, output longint unsigned frame_start,
+                                output longint unsigned frame_last);
+    int index;
+    index       = -1;
+    frame_start = 0;
+    frame_last  = 0;
+    foreach (sbk_hub::fft_frames[i])
+      if (sbk_hub::fft_frames[i].cycle <= killed) index = i;
+    if (index < 0 || index + 1 >= sbk_hub::fft_frames.size() || sbk_hub::fft_frames[index].kind != FRAME_SIGNAL)
+      return 1'b0;
+    frame_start = sbk_hub::fft_frames[index].cycle;
+    frame_last  = frame_end(frame_start);
+    return frame_last >= killed && sbk_hub::killed_within(sbk_hub::fft_frames[index].tag, frame_start, frame_last)
+        && first_read != 0 && first_read <= frame_last
+        && sbk_hub::fft_frames[index + 1].tag.ctx == 2'(starter.ctx)
+        && sbk_hub::fft_frames[index + 1].tag.job == 8'(starter.number);
+  endfunction
 
   // ===========================================================================
   // Random kills against other contexts' job starts
@@ -507,11 +554,20 @@
   // a read error. An abort falls in the first 400 cycles of one of the
   // job's signal frames at the FFT input. Another context's job is submitted
   // from 100 cycles before to 100 after an abort, or up to 200 after the kill
-  // of a timeout or read error, so that its noise pass issues its first reads a few tens of
-  // cycles either side of the kill. In half the rounds with an abort, a
-  // third context is aborted in the next APB transfer. Every record is
-  // compared with the model, and a round with no record within the limit is
-  // a hang.
+  // of a timeout or read error. A SUBMIT drawn less than about 20 cycles
+  // ahead of the abort delays the ABORT until its status has been read. The
+  // starter's first read waits until the drawn weights and priorities serve
+  // its context, from a few tens to tens of thousands of cycles after the
+  // kill. In half the rounds with an abort, a third context is aborted in
+  // the next APB transfer. Every record is compared with the model, and a
+  // round with no record within the limit is a hang.
+  //
+  // An abort or read error must kill the victim. A timeout may miss it only
+  // when its last bin commits within 1024 (TIMEOUT + 1) cycles of its first
+  // slot. Each round also reports whether the starter's first read came
+  // before the last beat of a frame killed at the FFT input, with the
+  // starter's frames next there. +SBK_FILL_ROUNDS sets how many rounds must
+  // show this.
   task automatic test_hang_random();
     sbk_job          jobs[$];
     sbk_job          victim;
@@ -532,10 +588,20 @@
     longint unsigned killed;
     longint unsigned setup;
     longint unsigned unused;
+    longint unsigned whole;
+    longint unsigned commit;
+    longint unsigned frame_start;
+    longint unsigned frame_last;
+    int              units;
+    int              fills;
+    int              fill_rounds;
+    bit              filled;
     bit              hung;
 
     if (!offload) $fatal(1, "hang_random runs in the offload build");
     if (!$value$plusargs("SBK_ROUNDS=%d", rounds)) rounds = 12;
+    if (!$value$plusargs("SBK_FILL_ROUNDS=%d", fill_rounds)) fill_rounds = 0;
+    fills = 0;
     env.software_setup(4);
     load_l5();
 
@@ -575,7 +641,10 @@
         if (kind == "abort" && jobs[j].ctx inside {victim_ctx, second_ctx}) jobs[j].abort_or_flush = 1'b1;
         if (kind == "timeout" && jobs[j].ctx == victim_ctx) jobs[j].timeout_or_ok = 1'b1;
       end
-      if (kind == "timeout") set_timeout(victim_ctx, $urandom_range(3, 1));
+      if (kind == "timeout") begin
+        units = $urandom_range(3, 1);
+        set_timeout(victim_ctx, units);
+      end
       if (kind == "axi_error") begin
         victim.expect_axi_error = 1'b1;
         victim.fail_bin         = 1;
@@ -596,7 +665,7 @@
       // the starter's SUBMIT against the kill
       offset = $urandom_range(200, 0) - 100;
       if (kind == "abort") begin
-        wait_signal_frame(victim_ctx, victim.number, first + longint'($urandom_range(2500, 0)), kill_at);
+        wait_signal_frame(victim, first + longint'($urandom_range(2500, 0)), kill_at);
         kill_at += longint'($urandom_range(400, 0));
         if (offset < 0) begin
           wait_until(kill_at + longint'(offset));
@@ -611,7 +680,7 @@
         end
       end else begin
         killed = 0;
-        while (killed == 0 && sbk_hub::core_cycle - first < 64'(HANG_LIMIT)) begin
+        while (killed == 0 && last_bin_commit(victim) == 0 && sbk_hub::core_cycle - first < 64'(HANG_LIMIT)) begin
           @(posedge env.sys.core_clk);
           killed = job_kill_cycle(victim_ctx, victim.number, first);
         end
@@ -626,6 +695,22 @@
                $time, round, kind, victim_ctx, killed, second_ctx >= 0 ? $sformatf(" and of ctx %0d", second_ctx) : "",
                env.axi.max_latency, starter_ctx, longint'(setup) - longint'(killed),
                longint'(first_read) - longint'(killed), hung ? ", no record" : "");
+      filled = read_during_fill(starter, killed, frame_start, frame_last);
+      fills += filled;
+      $display("[%0t] hang_random: round %0d, frame at the FFT input from %0d to %0d, starter read %s",
+               $time, round, frame_start, frame_last, filled ? "during its fill" : "outside a fill");
+
+      // a timeout may miss a job whose last bin commits in time
+      whole = whole_kill_cycle(victim_ctx, victim.number, first);
+      if ((kind == "abort" && whole == 0) || (kind == "axi_error" && killed == 0))
+        `SBK_ERROR(("hang_random: round %0d, the victim's job was not killed", round));
+      if (kind == "timeout" && whole == 0 && !hung) begin
+        commit = last_bin_commit(victim);
+        if (victim.got[0][19:16] != STATUS_OK || commit == 0 || commit > first + 64'(TIMEOUT_TICK * (units + 1)))
+          `SBK_ERROR(("hang_random: round %0d, no timeout of the victim, its last bin committed %0d cycles after its first slot",
+                      round, longint'(commit) - longint'(first)));
+      end
+
       if (hung) begin
         hangs.push_back(round);
         show_timeline(killed - 200, killed + 3000);
@@ -643,6 +728,9 @@
       checks++;
     end
 
+    $display("[%0t] hang_random: %0d rounds, starter read during a fill in %0d", $time, rounds, fills);
+    if (fills < fill_rounds)
+      `SBK_ERROR(("hang_random: starter read during a fill in %0d rounds, at least %0d expected", fills, fill_rounds));
     foreach (hangs[h]) `SBK_ERROR(("hang_random: no record in round %0d", hangs[h]));
   endtask
 

@@ -163,14 +163,14 @@ $(eval $(call top_test,axi_error_before_start,ax,kill_before_start,174,SBK_LAYOU
 $(eval $(call top_test,starved_kill,ax,starved_kill,175,SBK_LAYOUT_SIZE,+SBK_MAX_CYCLES=3000000))
 $(eval $(call top_test,full_rate_kill,ax,starved_kill,176,SBK_LAYOUT_SIZE,+SBK_HOLD_AFTER=64 +SBK_MAX_CYCLES=3000000))
 
-# Random kills against other contexts' job starts, 30 rounds, and seeds
-# whose rounds bring a live first wipe frame to the feed while its running
-# frame is killed (21, 1, 27 and 26)
+# Random kills against other contexts' job starts, 30 rounds, and seeds with
+# a round whose starter reads its snapshot before the last beat of a frame
+# killed at the FFT input and follows that frame there (21, 1, 27 and 26)
 $(eval $(call top_test,hang_random,ax,hang_random,2,SBK_LAYOUT_SIZE,+SBK_ROUNDS=30))
-$(eval $(call top_test,hang_random_s21,ax,hang_random,21,SBK_LAYOUT_SIZE,+SBK_ROUNDS=1))
-$(eval $(call top_test,hang_random_s1,ax,hang_random,1,SBK_LAYOUT_SIZE,+SBK_ROUNDS=2))
-$(eval $(call top_test,hang_random_s27,ax,hang_random,27,SBK_LAYOUT_SIZE,+SBK_ROUNDS=2))
-$(eval $(call top_test,hang_random_s26,ax,hang_random,26,SBK_LAYOUT_SIZE,+SBK_ROUNDS=10))
+$(eval $(call top_test,hang_random_s21,ax,hang_random,21,SBK_LAYOUT_SIZE,+SBK_ROUNDS=1 +SBK_FILL_ROUNDS=1))
+$(eval $(call top_test,hang_random_s1,ax,hang_random,1,SBK_LAYOUT_SIZE,+SBK_ROUNDS=2 +SBK_FILL_ROUNDS=1))
+$(eval $(call top_test,hang_random_s27,ax,hang_random,27,SBK_LAYOUT_SIZE,+SBK_ROUNDS=2 +SBK_FILL_ROUNDS=1))
+$(eval $(call top_test,hang_random_s26,ax,hang_random,26,SBK_LAYOUT_SIZE,+SBK_ROUNDS=10 +SBK_FILL_ROUNDS=1))
 
 # Aborts of two contexts inside a forward frame fed at full rate, from 1,100
 # to 1,900 cycles after the victim's first read burst, with a third
