@@ -28,8 +28,6 @@
   function sbk_job last_set_job(string tag, int ctx, sbk_job_cfg cfg, sbk_signal signal,
                                 longint unsigned first);
     sbk_job job;
-    longint signal_base;
-    int     width;
 
     if (offload) begin
       signal.match_bin(cfg.carrier_word(0), cfg.rate_word(0));
@@ -39,17 +37,10 @@
       return job;
     end
 
-    cfg.source = SOURCE_SLOT0;
-    cfg.length = 20'(SLOT_SAMPLES);
-    cfg.start  = 20'($urandom_range(12, 1));
-    job = env.new_job(tag, ctx, cfg);
-    env.slot_snapshot(job, first, SLOT_SAMPLES, signal_base);
-    env.set_truth(job, env.fe.source, signal_base, 0);
-    mode_combination(job, env.fe.source, 0, signal_base);
-    job.truth.tolerance = 1;
-    job.truth.valid     = (signal == env.fe.source);
-    width  = 1 << cfg.log2_w;
-    cfg.w0 = 14'((job.truth.phase - $urandom_range(width - 3, 2) + NP) % NP);
+    cfg.start = 20'($urandom_range(12, 1));
+    job = receiver_job(tag, ctx, cfg, env.fe.source, 0, 0, first);
+    mode_combination(job, env.fe.source, 0, env.fe.history_index[first]);
+    job.truth.valid = (signal == env.fe.source);
     return job;
   endfunction
 
@@ -96,7 +87,7 @@
     // partition of every context with the sets of these jobs
     partition = 16'((1 << SET_LAST) | (1 << SET_L5_DATA) | (1 << SET_L5_PILOT) | (1 << SET_NOISE));
     for (int c = 0; c < CTX; c++)
-      env.apb.write_ok(CTX_BASE + CTX_STRIDE * 16'(c) + CTX_CODE_PART, 32'(partition));
+      env.apb.write_ok(ctx_reg(c, CTX_CODE_PART), 32'(partition));
 
     // receiver slot
     ctx = $urandom_range(CTX - 1, 0);
@@ -113,11 +104,7 @@
     // pilot set
     if (last_set_case(only, "pilot")) begin
       cfg = last_set_cfg(MODE_PILOT, 1'b1, 1, SET_L5_DATA, SET_LAST, SET_NOISE);
-      job = last_set_job("last_set_pilot_k1", ctx, cfg, last_signal, first);
-
-      // at K = 1 every pilot alignment ties with alignment 0
-      job.truth.valid = 1'b0;
-      run_last_set_job(job);
+      run_last_set_job(last_set_job("last_set_pilot_k1", ctx, cfg, last_signal, first));
     end
 
     // data set

@@ -152,13 +152,16 @@
     endcase
   endfunction
 
-  // Record words 5 and 6 equal the per-phase formulas over every committed phase
+  // Record words 5 and 6 equal the per-phase formulas over every phase of
+  // the bins that the job commits
   function void check_counts(sbk_job job);
     longint hypotheses;
     longint accesses;
     longint phases;
+    int     committed;
     formula_counts(job.cfg, hypotheses, accesses);
-    phases = longint'(job.got[1][7:0]) * ((job.cfg.mode == MODE_FULL) ? NP : (1 << job.cfg.log2_w));
+    committed = (job.expect_axi_error || job.end_status != STATUS_OK) ? job.fail_bin : int'(job.cfg.bin_count);
+    phases    = longint'(committed) * ((job.cfg.mode == MODE_FULL) ? NP : (1 << job.cfg.log2_w));
     if (job.got[5] !== 32'(hypotheses * phases) || job.got[6] !== 32'(accesses * phases))
       `SBK_ERROR(("%s: record counts %0d hypotheses and %0d accesses, formulas give %0d and %0d per phase over %0d phases",
                   job.name, job.got[5], job.got[6], hypotheses, accesses, phases));
