@@ -911,8 +911,8 @@ known issues of the README.
        no sample taken across a step of more than one bit is decoded.
      - ``top_rx_reset_dropped``
    * - R9-7
-     - A job is aborted one cycle after its submission, and another
-       context's job is submitted in the next APB transfer. The kill pulse
+     - A job is aborted six cycles after the PREADY of its SUBMIT, and
+       another context's job is submitted in the next APB transfer. The kill pulse
        came in the cycle in which the wipe activated the aborted job's
        first block, before the wipe's setup stage had marked that block
        killed, and the activation cleared the block's killed bit. The frame
