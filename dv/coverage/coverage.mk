@@ -70,9 +70,9 @@ COV_RUN_TARGETS    := $(foreach r,$(COV_RUN_ORDER),$(COV_DIR)/runs/$(r)/status)
 # a landing, so its make ci runs only the top-level runs of COV_CI_TOP_RUNS
 # and the unit runs of the models in COV_CI_UNIT_BUILDS, and checks the same
 # targets on them. make coverage always runs every run. Six cores were set
-# from an earlier 27,000 processor seconds of make ci. The last full run
-# took 21,814 s, which five cores might also end within 100 minutes, but
-# that has not been measured.
+# from an earlier 27,000 processor seconds of make ci. A later full run on
+# eight cores took 13,210 s, so fewer cores might do, but no smaller
+# machine has run the full set.
 COV_CI_FULL_CORES  := 6
 
 # The full-code-space checker's cover_read_held is hit only by the unit
