@@ -72,46 +72,44 @@ top-level models. Without that wait, a run of ``make ci`` started its
 top-level coverage runs only after every test, proof and mutant row had
 ended, so the longest jobs came last.
 
-``.ci/run`` was run in a clean clone limited to two cores (``taskset -c
-0,1``, so that ``nproc`` gives 2), on the revision before the priority
-tests of section 5.5, the combiner split and the small-machine set of
-unit models of section 8.1. It passed in 6,111 s (101.9 minutes) with
-every unit coverage run and the 28 top-level runs of ``COV_CI_TOP_RUNS``,
-against the 100 minutes it aims at. Its jobs took 11,916 s of processor
-time, so the two cores were busy 97 % of the run. The jobs by kind and
-the longest of each, as ``make ci-profile`` lists them from that run, are
-given below.
+``.ci/run`` was run in a clean clone of revision ``83b8a0f``, whose RTL
+and tests are those of this revision, limited to two cores (``taskset -c
+0,1``, so that ``nproc`` gives 2), while the other six cores ran ``make
+acceptance`` and then a six-core ``.ci/run``. It passed in 3,259 s (54.3
+minutes) with the 30 coverage runs of the small-machine set of section
+8.1, against the half hour that CI aims at. Its jobs took 6,398 s of
+processor time, so the two cores were busy 98 % of the run. The jobs by
+kind and the longest of each, as ``make ci-profile`` lists them from that
+run, are given below.
 
 .. table:: Processor time of the two-core run by kind of job
 
    ================== ===== ============ ==================================
    Kind               Jobs  Processor s  Longest (processor s)
    ================== ===== ============ ==================================
-   Tests and proofs   196   5,709        ``top_ax_retry_tag_reuse`` 163,
-                                         ``top_ax_share_hold`` 147,
-                                         ``formal_regs_ring_rx_reach`` 143
-   Mutant rows        38    3,041        C22 (equivalence) 1,005, O04
-                                         (equivalence) 459, C21 347
-   Coverage models    12    1,595        ``tb_rx-layout`` 307,
-                                         ``tb_ax-layout`` 299
-   Coverage runs      66    1,571        ``top_rx_capture_overlap`` 219,
-                                         ``top_rx_reset_capture`` 204
+   Tests and proofs   219   3,107        ``top_ax_share_hold`` 99,
+                                         ``top_ax_retry_tag_reuse`` 85,
+                                         ``top_ax_kill_offsets`` 70
+   Mutant rows        38    1,868        C22 (equivalence) 649, O04
+                                         (equivalence) 291, C21 251
+   Coverage models    3     477          ``tb_rx-layout`` 203,
+                                         ``tb_ax-layout`` 201
+   Coverage runs      30    946          ``top_rx_reset_capture`` 154,
+                                         ``top_rx_capture_overlap`` 131
    ================== ===== ============ ==================================
 
 The receiver's coverage runs spend most of their time capturing a slot at
-20.46 MHz, the longest offload tests sweep kill offsets or run the
-64-slot windows of the share tests, and the two longest mutant rows are
-equivalence proofs. The small-machine set of section 8.1 then left out
-the unit models that hit no cover point, which took 862 s to compile and
-about 270 s to run in that run. Taken from the measured job times, that
-brings the two-core run to about 93 minutes. The kill tests of section 5
-added since take about 430 s of processor time in the simulator, and none
-of them is in the small-machine coverage set, which brings the estimate to
-about 96 minutes. The two-core run has not been repeated.
+20.46 MHz, the longest offload tests run the 64-slot windows of the share
+tests or sweep kill offsets, and the two longest mutant rows are
+equivalence proofs. A two-core run of revision ``c5b1494``, with the same
+RTL and kill tests that placed fewer transfers at measured cycles, took
+2,258 s (37.6 minutes) while the other cores were busy only for its first
+17 minutes, so a two-core run slows by about a third when the rest of the
+machine is loaded.
 
-The times of the targets run one after the other, as CI ran them before,
-are listed below. They were taken from the files of a clean clone of the
-previous revision on the 8-core machine with little other work.
+The times of the targets run one after the other, as CI ran them on an
+earlier revision, are listed below. They were taken from the files of a
+clean clone on the 8-core machine with little other work.
 
 .. table:: CI time with the targets in turn
 
@@ -129,11 +127,10 @@ previous revision on the 8-core machine with little other work.
    whole run    78.5 min
    ============ ========== ==============================================
 
-The jobs add up to about 27,000 core seconds, of which the coverage runs
-take 12,600, the tests 8,200 and the mutant rows 3,700. On 8 cores no
-schedule can bring that under about 57 minutes, so the half hour that CI
-aims at needs faster simulation, not only a better order. The following
-were tried or examined.
+On that revision the jobs added up to about 27,000 core seconds, of which
+the coverage runs took 12,600, the tests 8,200 and the mutant rows 3,700,
+and no schedule on 8 cores could bring that under about 57 minutes. The
+following were tried or examined.
 
 .. table:: Changes tried for the CI time
 
@@ -222,18 +219,19 @@ about 500 s of the 12,600 s of coverage runs and cost about 330 s more to
 compile the 11 models. That net gain is within the scatter of runs on a
 loaded machine, so -O1 is kept.
 
-On the final revision, in a clean clone with six of the eight cores
-(``nproc`` 6, while the two-core run held the other two), ``.ci/run`` ran
-every coverage run in 3,933 s (65.6 minutes), against the half hour it
-aims at. Its jobs took 21,814 s of processor time, of which the 169
-coverage runs took 10,967 s. That run failed on two points that were
-mended after it, each checked alone: the coverage report lacked the
-failing entry of ``top_ax_priority_blocked_oldest`` (section 8.2), and
-mutant O13 needed a new check (section 6.5). The full set of coverage
-runs adds about 9,400 s of processor time to the two-core run above, so it needs at least six cores to end within the
-100 minutes of a landing, and a smaller machine runs the part of the
-coverage runs described in section 8.1. The per-landing lint,
-elaboration, tests, proofs and mutant rows always run in full.
+With all eight cores, which runs every coverage run, ``.ci/run`` passed in
+a clean clone of revision ``4592382``, whose RTL and tests are those of
+this revision, in 1,859 s (31.0 minutes), against the half hour it aims
+at. Its jobs took 13,805 s of processor time, of which the 187 coverage
+runs took 7,476 s and their 12 models 980 s. The full set of coverage runs
+thus adds about 7,000 s of processor time to the two-core run above, so a
+machine of fewer than six cores runs the part of the coverage runs
+described in section 8.1. The per-landing lint, elaboration, tests, proofs
+and mutant rows always run in full. The six-core run of ``83b8a0f`` beside
+the two-core run ended in 2,271 s with every test, proof and mutant row
+passing, but its coverage report stopped on the missing data of
+``top_ax_hang_random_s21``, which ``4592382`` lists as failing under
+Verilator (section 8.4).
 
 A profile of a receiver coverage run puts 82 % of its time in the
 sequential logic of the design, spread so that no function takes more
@@ -486,7 +484,7 @@ software reads it from its result ring.
    * - A held priority context and a priority context with a full ring that is not read, the other contexts kept getting slots
      - top_ax_priority_ring_error, top_ax_priority_ring_full
    * - A begun priority job that waits for its first slot goes ahead of two backlogged priority contexts while an older begun priority job cannot issue behind a full ring, and again once that ring is read
-     - top_ax_priority_blocked_oldest (known failing)
+     - top_ax_priority_blocked_oldest (fails under the coverage simulator only, section 8.2)
    * - Use case 3: priority job on each context while another priority context's last bin waits in the sequencer, the last bin killed and run again, the start timed against one slot
      - top_ax_priority_last_kill
    * - Priority job and abort while a context of weight 1 holds an early turn
@@ -745,6 +743,13 @@ job ended on the first slot of its turn. With one context the early rule
 has nothing to move. With four, the same 207 spans took 6,707 fewer cycles,
 1.1 % of the run. The boundaries that still idle are those of context 1
 while context 2's early turn is outstanding.
+
+The table was measured on an earlier revision. On the RTL of this
+revision, ``top_ax_boundary_idle_one`` gives 1,193 idle and
+2,144 empty cycles per boundary (19,265 idle of 248,641 run cycles), and
+``top_ax_boundary_idle_four_full`` gives 732 idle and 268 empty cycles per
+boundary and 677 idle cycles per switch (85,057 idle of 631,873).
+
 5.4 Bin Time
 ------------
 
@@ -773,9 +778,9 @@ listed below.
    ============================= ========== ======== ========= ========== ========
    top_ax_bin_interval           Dual L5,   245,850  None      None       280,000
                                  10
-   top_ax_bin_interval_e5a_dual  Dual E5a,  262,195  16,345    262,234    None
+   top_ax_bin_interval_e5a_dual  Dual E5a,  262,196  16,346    262,234    None
                                  10
-   top_ax_bin_interval_e5a_pilot Pilot E5a, 344,142  16,462    344,064    None
+   top_ax_bin_interval_e5a_pilot Pilot E5a, 344,143  16,463    344,064    None
                                  20
    ============================= ========== ======== ========= ========== ========
 
@@ -786,7 +791,7 @@ Each measured hold lies within 0.5 % of the calculated 16,384 cycles. The
 last interval of each job is about 8,190 cycles shorter than the others
 and is not the worst. The dual E5a bin time lies below 280,000 cycles,
 although no limit applies to it, while the pilot E5a bin of ``K = 20``,
-which integrates twice as many periods, takes 344,142 cycles.
+which integrates twice as many periods, takes 344,143 cycles.
 
 5.5 Priority Starts
 -------------------
@@ -810,8 +815,8 @@ which the sequencer takes the first job's last bin to the first FFT beat of
 the next slot, which belongs to the backlogged context because the ring is
 full by then. The requirements give no figure for it.
 
-The figures below were measured by the named test alone
-(``make test-NAME``) on this revision.
+The figures below were measured by ``make test`` on this revision, and
+each test can be run alone (``make test-NAME``).
 
 .. table:: Priority start figures
 
@@ -831,10 +836,11 @@ The figures below were measured by the named test alone
    top_ax_priority_last_kill        2,114 cycles after the submission in each of     Within one slot
                                     eight rounds, the other priority context's
                                     last bin killed and run again
-   top_ax_priority_blocked_oldest   10,122 cycles after the submission, with a       Ahead of the turn
-                                    bin of another priority context kept before
-                                    it, in one of four rounds behind a blocked
-                                    older job (known failing)
+   top_ax_priority_blocked_oldest   1,259 to 6,964 cycles after the submission,      Ahead of the turn
+                                    no bin of another context kept before it, in
+                                    eight rounds, four of them behind a blocked
+                                    older job. One round fails under the coverage
+                                    simulator (section 8.2)
    ================================ ================================================ ======================
 
 6. Mutants
@@ -1571,11 +1577,16 @@ The coverage figures of the last CI run are given below.
    =============================== ================== ===========
 
 The figures above were measured by ``.ci/run`` (``make ci``) in a clean
-clone of revision ``5cd6028``, whose RTL and tests are those of this
-revision, over 187 runs on eight cores. Only the two known-failing tests
-of the simulator of record, ``top_ax_priority_queued_start`` and
-``top_ax_priority_overlap``, and ``top_ax_priority_blocked_oldest`` fail
-under Verilator, and they are listed in ``dv/coverage/exclusions.txt``.
+clone of revision ``4592382``, whose RTL and tests are those of this
+revision, over 187 runs on eight cores. Four runs fail under Verilator,
+and they are listed in ``dv/coverage/exclusions.txt``. Two are the
+known-failing tests of the simulator of record,
+``top_ax_priority_queued_start`` and ``top_ax_priority_overlap``. The
+other two pass in the simulator of record. ``top_ax_priority_blocked_oldest``
+starts one round late under Verilator's random stream (design review
+R8-1), and ``top_ax_hang_random_s21`` requires a round in which the
+starting job reads during the fill of a killed frame, which its seed gives
+only under the random stream of the simulator of record.
 A run also fails when its log holds a checker ``$error``, because an error
 under the error limit leaves Verilator's exit status at 0. The runs that
 failed earlier under Verilator and passed in the simulator of record were

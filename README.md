@@ -110,26 +110,26 @@ contracts in `doc/units.rst`.
 
 ## Measured Results
 
-Each figure names the make target that measured it. `make acceptance`
-figures were measured by the named test alone
-(`make SBK_ACCEPTANCE=1 test-NAME`). The `make acceptance` figures were
-measured on earlier revisions, before the slot numbers and the early turn.
-The `make synth` figures were measured on revision `5cd6028`, whose RTL
-is that of this revision, with the resets timed. The layouts, their
-proofs and the netlist tests were measured on the RTL and constraints of
-this revision. The figures of `make test`, `make formal`, `make coverage`
-and `make mutants` come from one `.ci/run` on revision `5cd6028`, whose
-RTL and tests are those of this revision. The two-core CI run of an
-earlier revision is marked as such in its row, and the other figures were
-measured on this revision.
+Each figure names the make target that measured it. The `make acceptance`
+figures come from one `make acceptance` on revision `83b8a0f`, whose RTL
+and tests are those of this revision, and each such test can be run alone
+(`make SBK_ACCEPTANCE=1 test-NAME`). The `make synth` figures were
+measured on revision `5cd6028`, whose RTL is that of this revision, with
+the resets timed. The layouts, their proofs and the netlist tests were
+measured on the RTL and constraints of this revision. The figures of
+`make test`, `make formal`, `make coverage` and `make mutants` come from
+one eight-core `.ci/run` on revision `4592382`, whose RTL and tests are
+those of this revision, and the two-core CI time from one on `83b8a0f`,
+which differs from it only in the list of coverage runs that fail under
+Verilator.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
 | Per-landing tests | `make test` | 195 passed, 0 failed, 2 known issues (`top_ax_priority_queued_start`, `top_ax_priority_overlap`) | all pass |
 | Steady-state bin interval, offload, full size, dual L5, K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval`) | 245,850 cycles | 280,000 cycles |
-| Bin interval, offload, full size, dual E5a (20-chip data, 100-chip pilot), K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval_e5a_dual`) | 262,195 cycles, of which 16,345 the combiner's hold (16,384 calculated) | none stated |
-| Bin interval, the same for pilot E5a, K = 20 | `make acceptance` (`top_ax_bin_interval_e5a_pilot`) | 344,142 cycles, of which 16,462 the combiner's hold (16,384 calculated) | none stated |
-| Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,233,321 cycles | pass |
+| Bin interval, offload, full size, dual E5a (20-chip data, 100-chip pilot), K = 10, W = 2,048, AXI latency up to 600 cycles | `make acceptance` (`top_ax_bin_interval_e5a_dual`) | 262,196 cycles, of which 16,346 the combiner's hold (16,384 calculated) | none stated |
+| Bin interval, the same for pilot E5a, K = 20 | `make acceptance` (`top_ax_bin_interval_e5a_pilot`) | 344,143 cycles, of which 16,463 the combiner's hold (16,384 calculated) | none stated |
+| Use-case-1 job, offload, full size, dual L5, K = 10, W = 2,048, 21 bins: record bit-exact, injected phase, bin and combination recovered | `make acceptance` (`top_ax_dual_full`) | pass, 5,233,206 cycles | pass |
 | Bin interval at the layout size, K = 10 | `make test` (`top_ax_bin_interval_short`) | 30,810 cycles | none stated, checked against 35,000 cycles (the full-size target scaled by N) |
 | Combiner cycles per phase, dual L5, K = 10 | `make test` (`comb_rate_s4`) | 10.00 | none stated, checked against 12 (the architecture's budget) |
 | Combiner cycles per phase, exhaustive, K = 10 | `make test` (`comb_mode_rate_s23`) | 8.00 | none stated, checked against 12 |
@@ -139,7 +139,7 @@ measured on this revision.
 | The same at full size, engine, records bit-exact | `make acceptance` (`top_ax_false_alarm_full`) | 0.0109 (712 of 65,536 phases) | 0.005 to 0.02 |
 | The same at full size, model, 200 jobs | `make acceptance` (`stats_false_alarm`) | 0.01035, 95 % interval 0.0102 to 0.0105 | 0.005 to 0.02 |
 | Detection statistic against double-precision NumPy on the same 4-bit samples, dual L5, K = 10, full size, 32 to 45 dB-Hz, 70 cells | `make acceptance` (`stats_statistic_error`) | largest difference 0.021 dB | 0.3 dB |
-| Use case 4, cold start at 38 dB-Hz over the full code space, 21 bins of 500 Hz, K = 1, B = 20, both channels, full size, engine, records bit-exact | `make acceptance` (`top_ax_cold_start_engine`) | 4 of 4 found, 10,555,525 core cycles per trial | 95 % found |
+| Use case 4, cold start at 38 dB-Hz over the full code space, 21 bins of 500 Hz, K = 1, B = 20, both channels, full size, engine, records bit-exact | `make acceptance` (`top_ax_cold_start_engine`) | 4 of 4 found, 10,555,452 to 10,555,618 core cycles per trial | 95 % found |
 | Use case 4, the same trials on the model over 100 seeds | `make acceptance` (`top_ax_cold_start_model`) | 100 of 100 found | 95 % found |
 | Use case 3, four backlogged contexts at 4:2:1:1, slots per context in every 64-slot window | `make test` (`top_ax_share`, `top_ax_share_hold`, `top_ax_sched_shares`) | within one slot of the share | within one slot |
 | Use case 3, the same with the weights 1:1:2:4 in context order | `make test` (`top_ax_share_rotated`) | within one slot of the share | within one slot |
@@ -149,17 +149,16 @@ measured on this revision.
 | Use case 3, three priority contexts submitting within one slot, the oldest begun job first | `make test` (`top_ax_priority_three`, `top_ax_priority_blocked_oldest`) | first start 1,054 to 2,114 cycles after the first submission, each later one at the next slot boundary after the start before it, in submission order | within one slot |
 | Idle FFT cycles when a held priority boundary ends with a full ring | `make test` (`top_ax_priority_hold_idle`) | 1,250 to 1,255 per boundary | none stated |
 | Priority kill of a speculative bin 0 to 200 cycles after a discard, with a second discard during the rerun, records bit-exact | `make test` (`top_ax_kill_offsets*`: 0 to 12 every cycle, 13 to 23 every second cycle, 32 to 200 every 16), `make acceptance` (`top_ax_kill_offsets_sweep_*`: every cycle) | pass | pass |
-| Idle FFT cycles per job boundary, offload, layout size, 12-bin pilot jobs, K = 1 | `make test` (`top_ax_boundary_idle_one`), `make acceptance` (`top_ax_boundary_idle_four_full`) | 1,190 with one context; 730 with four at 4:2:1:1 (1,150 before early turns) | none stated |
+| Idle FFT cycles per job boundary, offload, layout size, 12-bin pilot jobs, K = 1 | `make test` (`top_ax_boundary_idle_one`), `make acceptance` (`top_ax_boundary_idle_four_full`) | 1,193 with one context, 732 with four at 4:2:1:1 (1,150 before early turns, `doc/verification.rst` section 5.3) | none stated |
 | Control outputs known from the end of reset, design started from X in four states, a job to its record | `make test` (`top_ax_four_state`, `top_rx_four_state`) | pass | all known |
 | Use case 3, other contexts' records under abort, timeout and read error | `make test` (`top_*_isolation_*`) | bit-identical to solo runs | bit-identical |
 | Use case 3, aborts, timeouts and read errors of one or two contexts as another context's job starts, every record against the model | `make test` (`top_ax_hang_random*`, `top_ax_abort_pair_*`, `top_ax_abort_after_submit`, `top_ax_*_before_start`, `top_ax_starved_kill`, `top_ax_full_rate_kill`) | every record bit-exact, every job ended with a record | bit-exact, no hang |
 | Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 5 proved equivalent (C22 among them), 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, job engine end, issue, commit order and stop bound, result rings of both builds (record order, each entry written once), receiver snapshot-slot owners, peak-unit kill filter of one and of four contexts (unbounded), with a cover task that reaches the first cycle of a fence; AXI beat order (bounded, 28 cycles) | `make formal` | 29 passed, 0 failed | all pass |
 | Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | none stated, checked within 0.5 dB |
-| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit; of 187 runs only the three known failures fail | 90 % lines, 90 % branches, every point hit |
-| `.ci/run` in a clean clone, two cores (`taskset -c 0,1 bash .ci/run`), with the coverage runs of a small machine | `.ci/run` | 101.9 minutes, on the revision before the priority tests, the combiner split and the smaller set of unit coverage models | 100 minutes |
-| `.ci/run` in a clean clone with six of the eight cores (`nproc` 6), every coverage run | `.ci/run` | 65.6 minutes on an earlier revision, with two cores taken by other work | half an hour |
-| `.ci/run` in a clean clone with all eight cores, every coverage run | `.ci/run` | 36.2 minutes (2,170 s) on `5cd6028`, with synthesis, a layout and the netlist simulations running beside it; its jobs took 13,210 s of processor time | half an hour |
+| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit, 187 runs, of which only the four listed in `dv/coverage/exclusions.txt` fail (the two known issues, `top_ax_priority_blocked_oldest` and `top_ax_hang_random_s21`) | 90 % lines, 90 % branches, every point hit |
+| `.ci/run` in a clean clone, two cores (`taskset -c 0,1 bash .ci/run`), with the coverage runs of a small machine | `.ci/run` | 54.3 minutes (3,259 s) on `83b8a0f` with the other six cores busy, 37.6 minutes on `c5b1494` with them idle after 17 minutes | half an hour |
+| `.ci/run` in a clean clone with all eight cores, every coverage run | `.ci/run` | 31.0 minutes (1,859 s) on `4592382`, its jobs 13,805 s of processor time | half an hour |
 | Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before the sizing and repair of layout | `make synth` | receiver +163 ps and +74.8 ps, offload +175 ps and +81.4 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
 | Reset paths in the same netlists, slow corner | `make synth` | core_rst_n +82.4 ps (receiver) and +147.8 ps (offload), fe_rst_n +33,467.6 ps | 600 MHz |
 | Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops, +78.3 ps (receiver) and +65.2 ps (offload) from the reset inputs; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
@@ -213,11 +212,12 @@ Simulation uses the project's own behavioural models of the macros in
 | Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between stage 1 of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or slot module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
 | Equivalence settings | Thirty of the 52 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
 | Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 36 minutes (2,136 s with its build, beside other work), and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
-| CI time | `.ci/run` took 101.9 minutes limited to two cores, against 100, on a revision that ran every unit coverage run. The small-machine set now leaves out the unit coverage models that hit no cover point, which took about 1,100 s of processor time in that run, for about 93 minutes by the measured job times. The kill tests added since (`top_ax_hang_random*`, `top_ax_*_before_start`, `top_ax_abort_*`, `top_ax_starved_kill`, `top_ax_full_rate_kill`, `top_*_last_code_set`, `top_rx_reset_dropped`, `top_ax_sched_random_s110` and `_s115`) take about 430 s of processor time in the simulator and are not in the small-machine coverage set, which brings the estimate to about 96 minutes. A two-core run of this set was started and stopped unfinished, so it has not been measured. With every coverage run on all eight cores, with layouts running beside it, `.ci/run` took 36.2 minutes, against the half hour it aims at (`doc/verification.rst` section 1.1) |
+| CI time | `.ci/run` took 31.0 minutes on all eight cores with every coverage run, and 54.3 minutes on two cores with the small-machine set while the other six cores were busy (37.6 minutes on an earlier revision with them idle after 17 minutes), against the half hour that CI aims at. A machine of fewer than six cores runs only the coverage runs of the small-machine set (`doc/verification.rst` sections 1.1 and 8.1) |
 | Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job, the receiver rewrite jobs and the jobs of `top_rx_regs_rings` the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
-| Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,190 cycles per boundary, and 730 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four_full`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
+| Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,193 cycles per boundary, and 732 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four_full`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
 | Priority job queued behind its own context | A priority job submitted as the last bin of its context's running job is taken starts its first slot 8,418 to 8,426 cycles after submission, against 3,081-cycle bins, about 2.7 slots (`top_ax_priority_queued_start`, known failing). It begins only once the peak unit has taken the old job's end, and its noise pass then waits for an empty sequencer. A one-slot start needs the new noise pass to take the sequencer entry of the old job's waiting last bin, a second job in the job engine and a second record state in the peak unit (`doc/design_review.rst` R6-2). For the same reason the abort round of `top_ax_priority_overlap` finds no overlap of the two jobs and fails (known failing), while its rounds with an abort at the submission, a timeout and a full ring pass with every record bit-exact |
+| Seed-pinned kill scenario | `top_ax_hang_random_s21`, `_s1`, `_s27` and `_s26` each require one round in which the starting job reads its snapshot during the fill of a killed frame. Seed 21 gives that round only under the random stream of the simulator of record, so its run fails under the coverage simulator and is listed as failing in `dv/coverage/exclusions.txt`. The other three seeds give it under both |
 | Oldest priority job that cannot issue | A begun priority job that cannot be served is no longer counted as the oldest one waiting for a first slot, so `top_ax_priority_blocked_oldest` passes in the simulator of record. Under the coverage simulator's random stream one round still starts a slot late (4,154 cycles after submission, one bin of another priority context kept), so the rule does not yet cover every case (`doc/design_review.rst` R8-1, listed as failing in `dv/coverage/exclusions.txt`) |
 | Priority hold checks | `assert_priority_running` stops requiring the hold for a priority context whose last bin is killed for another priority context until the rerun is taken, and `assert_hold_owner` sees the loss of the `!held` or ring-room term only while one priority context is configured (`doc/design_review.rst` R8-2, R8-3). No assertion checks that a load made while a begun, unserved priority job is eligible serves such a job. Two backlogged priority contexts alternate through an empty sequencer, about 5,190 cycles a slot (R8-4) |
 | Priority kill in the discarding context | The discarding context's own rerun starts 5 to 9 cycles after a discard and is never speculative, so its priority kill cannot land 12 to 200 cycles after the discard. `top_ax_kill_offsets*` therefore kill a third context's speculative bin, and `top_ax_kill_own_context` places the discarding context's kill every third cycle from 36 cycles before to 3 after the discard (every cycle to 4 after in `top_ax_kill_own_context_sweep` of `make acceptance`). An offset on which the discard's own kill occupies the kill interface is covered by a landing one cycle later |
