@@ -45,32 +45,15 @@
     end
   endtask
 
-  // First kill of a job from a cycle on, whole or from a bin on, or 0
-  function longint unsigned job_kill_cycle(int ctx, int job, longint unsigned from_cycle);
+  // First kill of a job from a cycle on, whole or from a bin on unless
+  // whole_only is set, or 0
+  function longint unsigned job_kill_cycle(int ctx, int job, longint unsigned from_cycle, bit whole_only = 1'b0);
     foreach (sbk_hub::kills[i])
-      if (sbk_hub::kills[i].cycle >= from_cycle && sbk_hub::kills[i].tag.ctx == 2'(ctx)
-          && sbk_hub::kills[i].tag.job == 8'(job))
-        return sbk_hub::kills[i].cycle;
-    return 0;
-  endfunction
-
-  // First whole-job kill of a job from a cycle on, or 0
-  function longint unsigned whole_kill_cycle(int ctx, int job, longint unsigned from_cycle);
-    foreach (sbk_hub::kills[i])
-      if (sbk_hub::kills[i].cycle >= from_cycle && sbk_hub::kills[i].whole_job
+      if (sbk_hub::kills[i].cycle >= from_cycle && (sbk_hub::kills[i].whole_job || !whole_only)
           && sbk_hub::kills[i].tag.ctx == 2'(ctx) && sbk_hub::kills[i].tag.job == 8'(job))
         return sbk_hub::kills[i].cycle;
     return 0;
   endfunction
-
-  // ABORT written in the next APB transfer, with no idle cycle
-  task automatic abort_now(int ctx, output longint unsigned setup);
-    bit [31:0] unused;
-    bit        error;
-    env.apb.transfer(1'b1, ctx_reg(ctx, CTX_ABORT), 32'($urandom), unused, error, 1'b1);
-    setup = env.apb.setup_cycle;
-    if (error) `SBK_ERROR(("%s: ABORT of ctx %0d refused with PSLVERR", name, ctx));
-  endtask
 
   // Records of the given jobs, or a hang once no record comes within the
   // limit. The stuck contexts are then aborted to free the engine.
@@ -146,8 +129,8 @@
       // both aborts just after context 1's noise-pass slot
       wait_first_slot(1, jobs[2].number, 400000, noise_slot);
       wait_until(noise_slot + longint'(delay));
-      abort_now(0, setup[0]);
-      abort_now(1, setup[1]);
+      abort_staged(0, setup[0]);
+      abort_staged(1, setup[1]);
 
       // context 2 right after the third record's ring write
       while (ring_writes(0) < 2 * (delay - first_delay + 1) || ring_writes(1) < delay - first_delay + 1)
@@ -258,7 +241,7 @@
     kill_start_round("start_calibration", kind, victim, null, jobs, phase, first);
     if (kind == "abort") begin
       wait_until(first + longint'(kill_after));
-      abort_now(0, aborted);
+      abort_staged(0, aborted);
       abort_length = env.apb.ready_cycle - aborted;
     end
     while (job_kill_cycle(0, jobs[0].number, first) == 0) @(posedge env.sys.core_clk);
@@ -276,7 +259,7 @@
       send_submit(jobs[1], setup);
       submit_length = env.apb.ready_cycle - setup;
       wait_until(first + longint'(kill_after));
-      abort_now(0, aborted);
+      abort_staged(0, aborted);
       check_accepted(jobs[1]);
       env.wait_records(2);
       killed = job_kill_cycle(0, jobs[0].number, first);
@@ -304,13 +287,13 @@
       submit_cycle = first + kill_offset + longint'(offsets[round]);
       if (kind == "abort" && abort_cycle <= submit_cycle) begin
         wait_until(abort_cycle);
-        abort_now(0, aborted);
+        abort_staged(0, aborted);
       end
       wait_until(submit_cycle);
       send_submit(jobs[1], setup);
       if (kind == "abort" && abort_cycle > submit_cycle) begin
         wait_until(abort_cycle);
-        abort_now(0, aborted);
+        abort_staged(0, aborted);
       end
       check_accepted(jobs[1]);
       wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
@@ -456,7 +439,7 @@
 
       // abort, then the held data
       wait_until(victim_read + longint'(delay));
-      abort_now(0, setup);
+      abort_staged(0, setup);
       env.axi.release_hold();
       wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
 
@@ -498,7 +481,7 @@
           cycle = sbk_hub::fft_frames[index].cycle;
           return;
         end
-      if (last_bin_commit(job) != 0 || whole_kill_cycle(job.ctx, job.number, job.submit_cycle) != 0
+      if (last_bin_commit(job) != 0 || job_kill_cycle(job.ctx, job.number, job.submit_cycle, 1'b1) != 0
           || sbk_hub::core_cycle - from_cycle > 64'(HANG_LIMIT)) begin
         `SBK_ERROR(("%s: no signal frame of %s from cycle %0d on", name, job.name, from_cycle));
         cycle = sbk_hub::core_cycle;
@@ -672,8 +655,8 @@
           submit_staged(starter, setup);
         end
         wait_until(kill_at);
-        abort_now(victim_ctx, unused);
-        if (second_ctx >= 0) abort_now(second_ctx, unused);
+        abort_staged(victim_ctx, unused);
+        if (second_ctx >= 0) abort_staged(second_ctx, unused);
         if (offset >= 0) begin
           wait_until(kill_at + longint'(offset));
           submit_staged(starter, setup);
@@ -701,7 +684,7 @@
                $time, round, frame_start, frame_last, filled ? "during its fill" : "outside a fill");
 
       // a timeout may miss a job whose last bin commits in time
-      whole = whole_kill_cycle(victim_ctx, victim.number, first);
+      whole = job_kill_cycle(victim_ctx, victim.number, first, 1'b1);
       if ((kind == "abort" && whole == 0) || (kind == "axi_error" && killed == 0))
         `SBK_ERROR(("hang_random: round %0d, the victim's job was not killed", round));
       if (kind == "timeout" && whole == 0 && !hung) begin
@@ -808,8 +791,8 @@
 
       // two aborts, then the starter
       wait_until(victim_read + longint'(delay));
-      abort_now(0, setup[0]);
-      abort_now(1, setup[1]);
+      abort_staged(0, setup[0]);
+      abort_staged(1, setup[1]);
       wait_until(setup[1] + longint'(gap));
       submit_staged(jobs[2], submitted);
       wait_jobs_or_hang(jobs, HANG_LIMIT, hung);
@@ -891,7 +874,7 @@
       send_submit(jobs[0], submitted);
       accepted = env.apb.ready_cycle;
       wait_until(accepted + longint'(gap));
-      abort_now(0, aborted);
+      abort_staged(0, aborted);
       send_submit(jobs[1], setup);
       check_accepted(jobs[0]);
       check_accepted(jobs[1]);
