@@ -36,3 +36,10 @@ lint_off -rule UNUSEDSIGNAL -file "*sbk_xmul_pkg.sv" -match "*Bits of function v
 lint_off -rule UNUSEDSIGNAL -file "*sbk_comb_control.sv" -match "*Bits of * are not used: '*tag'?3:0?*"
 lint_off -rule UNUSEDSIGNAL -file "*sbk_comb_full.sv" -match "*Bits of signal are not used: 'kill_tag'?3:0?*"
 lint_off -rule UNUSEDSIGNAL -file "*sbk_sched.sv" -match "*Bits of signal are not used: 'last_tag'?3:0?*"
+
+// Combiner groups
+// The aligned trials of a group take the pilot sum of its lane 0, and the
+// other lanes use theirs in pilot mode alone, inside the lane.
+lint_off -rule UNUSEDSIGNAL -file "*sbk_comb_group.sv" -match "*Bits of signal are not used: 'part_pilot'?191:48?*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_comb_group.sv" -match "*Bits of signal are not used: 'part_valid'?3:1?*"
+lint_off -rule UNUSEDSIGNAL -file "*sbk_comb_group.sv" -match "*Bits of signal are not used: 'part_flip'?3:1?*"

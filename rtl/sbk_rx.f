@@ -69,6 +69,7 @@ rtl/comb/sbk_comb_slot.sv
 rtl/comb/sbk_comb_stage1.sv
 rtl/comb/sbk_comb_stage2.sv
 rtl/comb/sbk_comb_trial_lane.sv
+rtl/comb/sbk_comb_group.sv
 rtl/peak/sbk_peak.sv
 rtl/peak/sbk_peak_insert.sv
 rtl/peak/sbk_peak_filter.sv

@@ -8,6 +8,7 @@ rtl/comb/sbk_comb_acc_lane.sv
 rtl/comb/sbk_comb_stage1.sv
 rtl/comb/sbk_comb_slot.sv
 rtl/comb/sbk_comb_trial_lane.sv
+rtl/comb/sbk_comb_group.sv
 rtl/comb/sbk_comb_square.sv
 rtl/comb/sbk_comb_float.sv
 rtl/comb/sbk_comb_stage2.sv

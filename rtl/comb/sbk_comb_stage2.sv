@@ -11,7 +11,9 @@ module sbk_comb_stage2
   localparam int CANDIDATE_W = $clog2(CANDIDATES),
   localparam int ENTRY_W     = TABLE_BLOCKS - 1,
   localparam int CREDIT_W    = $clog2(RESULT_SLOTS + 1),
-  localparam int DELAY       = SQUARE_LATENCY + FLOAT_LATENCY + TREE_LEVELS
+  localparam int ALIGN_IDX_W = $clog2(ALIGN_PICKS),
+  localparam int LEAF_DELAY  = SQUARE_LATENCY + FLOAT_LATENCY,
+  localparam int DELAY       = LEAF_DELAY + TREE_LEVELS
 ) (
   input logic                         clk,
   input logic                         rst_n,
@@ -272,96 +274,48 @@ module sbk_comb_stage2
   end
 
   // ===========================================================================
-  // Slots and lanes
+  // Groups
   // ===========================================================================
 
-  sbk_comb_sum_t [  ACC_LANES-1:0] part_pilot;
-  logic          [  ACC_LANES-1:0] part_valid;
-  logic          [  ACC_LANES-1:0] part_flip;
-  sbk_comb_sum_t [ALIGN_PICKS-1:0] part_same;
-  sbk_comb_sum_t [ALIGN_PICKS-1:0] part_differ;
-  logic          [ALIGN_PICKS-1:0] part_cross;
-  logic          [   SQ_LANES-1:0] leaf_valid;
-  sbk_stat_t     [   SQ_LANES-1:0] lane_stat;
+  // Group s holds alignment slot s and lanes s + ALIGN_PICKS p, which pick
+  // from bank lanes s + ALIGN_PICKS k alone. An aligned pick puts sign pair
+  // p of alignment s in lane s + ALIGN_PICKS p, so no sum leaves its group.
+  logic      [SQ_LANES-1:0] leaf_valid;
+  sbk_stat_t [SQ_LANES-1:0] lane_stat;
 
-  // Candidate k of slot or lane l is lane l + ALIGN_PICKS k of the bank.
-  for (genvar s = 0; s < ALIGN_PICKS; s++) begin : g_slot
-    sbk_comb_sum_t [CANDIDATES-1:0] first;
-    sbk_comb_sum_t [CANDIDATES-1:0] second;
-    logic          [CANDIDATES-1:0] crossing;
+  for (genvar s = 0; s < ALIGN_PICKS; s++) begin : g_group
+    sbk_comb_lane_t [CANDIDATES-1:0] candidates;
+    logic           [     PAIRS-1:0] group_valid;
+    sbk_stat_t      [     PAIRS-1:0] group_stat;
 
     for (genvar k = 0; k < CANDIDATES; k++) begin : g_candidate
-      assign first[k]    = bank_lanes[(s+ALIGN_PICKS*k)%ACC_LANES].first;
-      assign second[k]   = bank_lanes[(s+ALIGN_PICKS*k)%ACC_LANES].second;
-      assign crossing[k] = bank_lanes[(s+ALIGN_PICKS*k)%ACC_LANES].crossing;
+      assign candidates[k] = bank_lanes[s+ALIGN_PICKS*k];
     end
 
-    sbk_comb_slot u_slot (
-        .clk               (clk),
-        .candidate_first   (first),
-        .candidate_second  (second),
-        .candidate_crossing(crossing),
-        .candidate         (bank_candidate),
-        .split             (bank_split),
-        .part_same         (part_same[s]),
-        .part_differ       (part_differ[s]),
-        .part_cross        (part_cross[s])
+    sbk_comb_group u_group (
+        .clk         (clk),
+        .candidates  (candidates),
+        .slot        (ALIGN_IDX_W'(s)),
+        .candidate   (bank_candidate),
+        .split       (bank_split),
+        .pilot       (bank_pilot),
+        .bank_aligned(bank_aligned),
+        .pick_sum    (pick_sum),
+        .sum_high    (half_sum_high),
+        .aligned     (part_aligned),
+        .data        (part_data),
+        .exhaustive  (part_exhaustive),
+        .table_lanes (part_table_lanes),
+        .tables      (part_table),
+        .exp_base    (exp_delay[SQUARE_LATENCY-1]),
+        .leaf_valid  (group_valid),
+        .stat        (group_stat)
     );
-  end
 
-  // Trial lane i holds the pilot sum of lane i of stage 1, which needs as
-  // many squaring lanes as accumulation lanes. Aligned trials take slot
-  // i / PAIRS, exhaustive ones table entry i % TABLE_SIZE of group
-  // i / TABLE_SIZE.
-  for (genvar i = 0; i < SQ_LANES; i++) begin : g_lane
-    localparam int SLOT = i / PAIRS;
-    localparam int ENTRY = i % TABLE_SIZE;
-    localparam int GROUP = i / TABLE_SIZE;
-
-    logic          [CANDIDATES-1:0] valid;
-    logic          [CANDIDATES-1:0] flip;
-    sbk_comb_sum_t [CANDIDATES-1:0] minority;
-    logic                           clear_valid;
-
-    for (genvar k = 0; k < CANDIDATES; k++) begin : g_candidate
-      assign valid[k]    = bank_lanes[(i+ALIGN_PICKS*k)%ACC_LANES].valid;
-      assign flip[k]     = bank_lanes[(i+ALIGN_PICKS*k)%ACC_LANES].flip;
-      assign minority[k] = bank_lanes[(i+ALIGN_PICKS*k)%ACC_LANES].minority;
+    for (genvar p = 0; p < PAIRS; p++) begin : g_lane
+      assign leaf_valid[s+ALIGN_PICKS*p] = group_valid[p];
+      assign lane_stat[s+ALIGN_PICKS*p]  = group_stat[p];
     end
-
-    assign clear_valid = bank_aligned && (i >= ALIGN_PICKS);
-
-    sbk_comb_trial_lane u_lane (
-        .clk               (clk),
-        .candidate_valid   (valid),
-        .candidate_flip    (flip),
-        .candidate_minority(minority),
-        .lane_first        (bank_lanes[i].first),
-        .candidate         (bank_candidate),
-        .pilot             (bank_pilot),
-        .clear_valid       (clear_valid),
-        .pick_sum          (pick_sum),
-        .sum_high          (half_sum_high),
-        .part_pilot        (part_pilot[i]),
-        .part_valid        (part_valid[i]),
-        .part_flip         (part_flip[i]),
-        .index             (SQ_IDX_W'(i)),
-        .aligned           (part_aligned),
-        .data              (part_data),
-        .exhaustive        (part_exhaustive),
-        .table_lanes       (part_table_lanes),
-        .slot_pilot        (part_pilot[SLOT]),
-        .slot_same         (part_same[SLOT]),
-        .slot_differ       (part_differ[SLOT]),
-        .slot_valid        (part_valid[SLOT]),
-        .slot_flip         (part_flip[SLOT]),
-        .slot_cross        (part_cross[SLOT]),
-        .entry_same        (part_same[ENTRY]),
-        .group_table       (part_table[GROUP]),
-        .exp_base          (exp_delay[SQUARE_LATENCY-1]),
-        .leaf_valid        (leaf_valid[i]),
-        .stat              (lane_stat[i])
-    );
   end
 
   // ===========================================================================
@@ -396,11 +350,19 @@ module sbk_comb_stage2
   logic                      tree_go;
   pick_meta_t                tree_meta;
 
+  // Aligned hypotheses run alignment first, so their leaf 4 a + p is lane
+  // a + ALIGN_PICKS p, and ties keep the lower hypothesis in every mode.
+  logic leaf_aligned;
+
+  assign leaf_aligned = aligned_mode(meta_delay[LEAF_DELAY-1].mode);
+
   always_comb begin
     for (int i = 0; i < SQ_LANES; i++) begin
-      leaf[i].valid = leaf_valid[i];
+      int lane;
+      lane          = leaf_aligned ? (i % PAIRS) * ALIGN_PICKS + i / PAIRS : i;
+      leaf[i].valid = leaf_valid[lane];
       leaf[i].lane  = SQ_IDX_W'(i);
-      leaf[i].stat  = lane_stat[i];
+      leaf[i].stat  = lane_stat[lane];
     end
   end
 

@@ -123,7 +123,8 @@ module sbk_comb_trial_lane
   sbk_comb_sum_t              trial_value;
   logic                       trial_valid;
 
-  assign pair           = index[PAIR_W-1:0];
+  // Lane slot + ALIGN_PICKS p takes sign pair p of the slot's alignment.
+  assign pair           = index[SQ_IDX_W-1-:PAIR_W];
   assign first_negative = (pair == PAIR_W'(1)) || (pair == PAIR_W'(3));
 
   // Where the pilot sum came out as -Y the data signs are turned too, which
