@@ -325,7 +325,7 @@ PNR_LAYOUTS      := ax-ingest rx-ingest wipe peak \
                     xmul-queue xmul-window xmul-interlock \
                     comb-control comb-full comb-operands comb-order \
                     comb-noise comb-planes comb-square comb-float \
-                    comb-acc-lane comb-slot comb-trial-lane \
+                    comb-acc-lane comb-slot comb-trial-lane comb-group \
                     comb-stage1-rest comb-stage2-rest
 LARGE_LAYOUTS    := xmul comb comb-stage1 comb-stage2
 LAYOUTS          := $(PNR_LAYOUTS) $(LARGE_LAYOUTS)
@@ -421,14 +421,16 @@ comb-float.top     := sbk_comb_float
 comb-acc-lane.top  := sbk_comb_acc_lane
 comb-slot.top      := sbk_comb_slot
 comb-trial-lane.top := sbk_comb_trial_lane
+comb-group.top     := sbk_comb_group
 
-# The stages hold their lanes and slots as blocks, from the abstracts of
+# The stages hold their lanes and groups as blocks, from the abstracts of
 # the layouts above, and synthesis and the equivalence check keep those
-# modules as black boxes.
+# modules as black boxes. A group holds an alignment slot and the four trial
+# lanes that read it.
 comb-stage1-rest.top    := sbk_comb_stage1
 comb-stage1-rest.blocks := comb-acc-lane
 comb-stage2-rest.top    := sbk_comb_stage2
-comb-stage2-rest.blocks := comb-slot comb-trial-lane
+comb-stage2-rest.blocks := comb-group
 PNR_PARENTS      := $(foreach l,$(LAYOUTS),$(if $($(l).blocks),$(l)))
 PNR_BLOCKS       := $(sort $(foreach l,$(PNR_PARENTS),$($(l).blocks)))
 $(foreach l,$(PNR_PARENTS),$(eval $(l).boxes := $(foreach b,$($(l).blocks),$($(b).top))))
@@ -447,6 +449,26 @@ comb-stage2-rest.utilization := 30
 $(foreach l,$(LAYOUTS),$(if $($(l).utilization),\
   $(eval pnr-flow-$(l): export CORE_UTILIZATION = $($(l).utilization))))
 $(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export MACRO_PLACE_HALO = 4 4))
+
+# Balanced against the trees inside its lane blocks, the tree of stage 1
+# reached its own registers about 90 ps later, and the hold delay that this
+# added behind every input cost the input paths their setup slack. The
+# blocks' registers are timed through their models either way.
+comb-stage1-rest.cts_args := -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+$(foreach l,$(LAYOUTS),$(if $($(l).cts_args),\
+  $(eval pnr-flow-$(l): export CTS_ARGS = $($(l).cts_args))))
+
+# The macro placer lines the die edges with the 16 groups of stage 2, so
+# the sums of an alignment crossed the die on their way to the tree. The
+# groups are placed in a 4 by 4 array around a channel for the stage's own
+# cells (pnr/block_array.tcl).
+comb-stage2-rest.macro_tcl     := pnr/block_array.tcl
+comb-stage2-rest.array_gap     := 12
+comb-stage2-rest.array_channel := 40
+$(foreach l,$(LAYOUTS),$(if $($(l).macro_tcl),\
+  $(eval pnr-flow-$(l): export MACRO_PLACEMENT_TCL = $(abspath $($(l).macro_tcl)))\
+  $(eval pnr-flow-$(l): export SBK_ARRAY_GAP = $($(l).array_gap))\
+  $(eval pnr-flow-$(l): export SBK_ARRAY_CHANNEL = $($(l).array_channel))))
 
 # The 40 RAMs of the plane buffer take their address and write data
 # straight from the inputs, so about 2,900 macro pins need hold delay, more
@@ -468,11 +490,15 @@ PNR_CORES        ?= 4
         $(foreach l,$(LAYOUTS),pnr-$(l) pnr-synth-$(l) pnr-flow-$(l) pnr-report-$(l) pnr-eq-$(l)) \
         $(foreach b,$(BUILDS),pnr-synth-top-$(b) pnr-sim-$(b))
 
-# Every unit in turn, then the figures, the proofs and the netlist tests
+# Every unit in turn, then the figures, the proofs and the netlist tests.
+# All of these run, and pnr fails at the end if any of them failed.
 pnr: $(foreach l,$(filter-out $(PNR_PARENTS),$(PNR_LAYOUTS)),pnr-$(l))
 	@$(MAKE) --no-print-directory $(foreach l,$(filter $(PNR_PARENTS),$(PNR_LAYOUTS)),pnr-$(l))
-	@$(MAKE) --no-print-directory pnr-report pnr-eq
-	@$(MAKE) --no-print-directory pnr-netlist
+	@status=0; \
+	$(MAKE) --no-print-directory -k pnr-report pnr-eq || status=1; \
+	$(MAKE) --no-print-directory pnr-netlist || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAIL, see the reports above"; fi; \
+	exit $$status
 
 pnr-report: $(foreach l,$(PNR_LAYOUTS),pnr-report-$(l))
 
