@@ -1047,7 +1047,10 @@ O13 reads one bit past the float unit's input (``i <= WIDTH``). After
 the combiner stages were split into lane modules, ``comb_all_layout_s5``
 no longer caught it, and ``comb_layout_s1`` and ``comb_mode_rate_s23``
 do, each run against the row with ``scripts/run_mutants.sh --row O13``.
-Its check is now ``comb_layout_s1``. Whether the read past the end is
+After the slots and trial lanes of stage 2 were grouped,
+``comb_layout_s1`` survived the row in a full run of ``.ci/run``, and
+``comb_layout_s2`` caught it in the mutated copy, with a wrong noise mean
+and wrong statistics. Its check is now ``comb_layout_s2``. Whether the read past the end is
 caught depends on how the simulator resolves that bit, so an equivalence
 proof would decide it better, and none was run.
 
