@@ -304,7 +304,7 @@ $(foreach b,$(BUILDS),synth-report-$(b)): synth-report-%: FORCE
 # gives it. It is also laid out whole at 16 points, the only layout that
 # times the paths between its stages. The spectrum multiplier and the
 # combiner have no size below 40,000 cells, so their parts are laid out one
-# by one. The stages of the combiner repeat a lane or slot module: one
+# by one. The stages of the combiner repeat a lane or group module: one
 # instance of each is laid out as a block with an abstract, and each stage
 # is laid out with those abstracts as macros. pnr leaves out the whole
 # units and whole stages.

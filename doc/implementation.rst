@@ -199,7 +199,7 @@ estimate moves by some tens of picoseconds between runs after small changes
 of the RTL, and the netlist slack by up to 150 ps, because any change of
 the text draws the cells anew. The figures of sections 4.1 to 4.4, 4.6 and
 4.7 were measured by one run of ``make synth`` at the full size, with the
-synthesis aim of 0.85 and the resets timed, on revision ``5cd6028``, whose
+synthesis aim of 0.85 and the resets timed, on revision ``020fe3f``, whose
 RTL is that of this revision. Section 4.5 gives earlier runs, each with
 the RTL that it ran on.
 
@@ -208,28 +208,27 @@ the RTL that it ran on.
    ============================== ============ ============ ===============
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
-   Cells, macros included         878,182      888,023      ``make synth``
+   Cells, macros included         882,119      881,210      ``make synth``
    Registers                      175,452      175,906      ``make synth``
-   Area, um2                      664,280      476,991      ``make synth``
+   Area, um2                      664,396      476,424      ``make synth``
    Macros                         278          222          ``make synth``
-   Setup slack, estimate, ps      +163         +175         ``make synth``
-   Worst slack, netlist, ps       +74.8        +81.4        ``make synth``
+   Setup slack, estimate, ps      +166         +142         ``make synth``
+   Worst slack, netlist, ps       +66.3        +47.4        ``make synth``
    Total negative slack, netlist  0 ps         0 ps         ``make synth``
    Failing endpoints, netlist     0            0            ``make synth``
-   Worst from core_rst_n, ps      +82.4        +147.8       ``make synth``
-   Worst from fe_rst_n, ps        +33,467.6    none         ``make synth``
+   Worst from core_rst_n, ps      +126.8       +134.3       ``make synth``
+   Worst from fe_rst_n, ps        +33,608.8    none         ``make synth``
    ============================== ============ ============ ===============
 
 Both netlists meet the clock, and no endpoint of either lies within 20 ps
 of the limit. The latest netlist path of the receiver build is a twiddle
-product of FFT stage 9 (``operand_q`` to ``partial_q``). That of the
-offload build is a Farrow product of ``u_wipe`` (``phase_s3`` to
-``h2_low_s4``), and a twiddle product of FFT stage 7 follows 0.7 ps
-later. The reset figures are netlist slacks of the paths from the reset
-ports (``paths_resets.rpt``). The latest path from ``core_rst_n`` ends in
-``u_regs`` in both builds, at a descriptor word (receiver) and at the
-ring room flag of a context (offload), and the estimate puts the latest
-reset path of the two builds at +310.5 ps and +319.5 ps. Section
+product of FFT stage 1 (``address_q`` to ``real_mag_q``). That of the
+offload build is a squaring product of a trial lane of combiner stage 2
+(``magnitude`` to ``partials``). The reset figures are netlist slacks of
+the paths from the reset ports (``paths_resets.rpt``). The latest path
+from ``core_rst_n`` ends in the output queue of the FFT frames
+(receiver) and in a scheduler entry (offload), and the estimate puts the
+latest reset path of the two builds at +297.1 ps and +260.8 ps. Section
 4.5 gives the fixes and the runs that led here. Hold is timed at the fast
 corner and given in section 4.7.
 
@@ -247,14 +246,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  6,368    1,388     188,703    887        56     +201.7   10
-   u_wipe    36,728   7,676     5,364      5,364      0      +101.8   20
-   u_fft     233,492  30,785    85,710     30,328     91     +74.8    22
-   u_xmul    65,149   15,785    231,088    9,562      84     +126.9   24
-   u_comb    450,606  101,064   139,465    67,984     36     +105.9   24
-   u_peak    37,001   7,258     5,146      5,146      0      +146.1   13
-   u_sched   18,808   4,615     3,313      2,736      7      +120.0   21
-   u_regs    29,856   6,881     5,480      4,104      4      +82.4    11
+   u_ingest  6,380    1,388     188,705    889        56     +318.5   23
+   u_wipe    36,910   7,676     5,384      5,384      0      +137.9   20
+   u_fft     230,469  30,785    85,546     30,164     91     +66.3    20
+   u_xmul    65,122   15,785    231,078    9,552      84     +112.9   22
+   u_comb    457,256  101,064   139,732    68,252     36     +100.1   9
+   u_peak    36,829   7,258     5,120      5,120      0      +163.6   20
+   u_sched   19,028   4,615     3,333      2,756      7      +212.5   21
+   u_regs    29,933   6,881     5,487      4,111      4      +199.8   27
    ========= ======== ========= ========== ========== ====== ======== =====
 
 .. table:: Units, offload build (``make synth``)
@@ -262,14 +261,14 @@ and the endpoint. The figures of ``u_regs`` include its part ``u_park``
    ========= ======== ========= ========== ========== ====== ======== =====
    Instance  Cells    Registers Area um2   Logic um2  Macros Worst ps Depth
    ========= ======== ========= ========== ========== ====== ======== =====
-   u_ingest  4,795    1,087     1,759      659        4      +158.3   23
-   u_wipe    37,067   7,756     5,401      5,401      0      +81.4    26
-   u_fft     239,157  30,785    86,285     30,903     91     +82.1    21
-   u_xmul    64,760   15,901    231,074    9,548      84     +125.8   21
-   u_comb    453,714  101,064   139,540    68,060     36     +85.8    25
-   u_peak    36,755   7,258     5,107      5,107      0      +157.7   27
-   u_sched   20,985   4,985     3,600      3,023      7      +129.9   12
-   u_regs    30,493   7,070     4,205      4,205      0      +147.8   14
+   u_ingest  4,803    1,087     1,760      660        4      +161.4   33
+   u_wipe    36,779   7,756     5,377      5,377      0      +87.3    26
+   u_fft     235,649  30,785    86,039     30,657     91     +70.7    30
+   u_xmul    64,538   15,901    231,066    9,539      84     +97.0    24
+   u_comb    450,718  101,064   139,248    67,768     36     +47.4    25
+   u_peak    36,858   7,258     5,111      5,111      0      +109.0   27
+   u_sched   21,112   4,985     3,605      3,028      7      +71.8    20
+   u_regs    30,460   7,070     4,199      4,199      0      +110.8   25
    ========= ======== ========= ========== ========== ====== ======== =====
 
 4.3 Macros
@@ -302,14 +301,14 @@ slacks there are 250 ps lower.
    ======== ========= ====== ================================================
    Build    Slack ps  Depth  From and to
    ======== ========= ====== ================================================
-   Receiver +163      25     u_fft/g_stage[6] rotation (out_data) to
-                             u_fft/g_stage[7] delay line (low_q)
-   Receiver +163      25     u_fft/g_stage[6] rotation (out_data) to
-                             u_fft/g_stage[7] delay line (high_q)
-   Offload  +175      23     u_fft/g_stage[11] twiddle (out_data) to
-                             u_fft/g_stage[12] delay line (line_q)
-   Offload  +176      27     u_comb/u_stage2.part_aligned to
-                             u_comb/u_stage2.g_lane[16] (trial_value)
+   Receiver +165.7    31     u_fft/u_frames input (in_data_q) to
+                             u_fft/g_stage[0] overflow flag (tail_overflow_q)
+   Receiver +165.9    31     u_fft/u_frames input (in_data_q) to
+                             u_fft/g_stage[0] overflow flag (frame_overflow_q)
+   Offload  +142.0    26     u_comb/u_stage1.lane_first to
+                             u_comb/u_stage1.g_lane[41] bank word (bank)
+   Offload  +144.4    25     u_fft/g_stage[2] rotation (out_data) to
+                             u_fft/g_stage[3] overflow flag (tail_overflow_q)
    ======== ========= ====== ================================================
 
 4.5 Timing Fixes and Remaining Misses
@@ -416,7 +415,8 @@ text and so drew the cells anew.
    Resets timed, 0.85          +18.5      \-1,983    +72.0      +179
    Registered fe_rst_n, 0.85   +102.0     +69        not run    not run
    Before kill check, 0.85     +43.7      +219       +36.9      +156
-   Sign-off RTL, 0.85          +74.8      +163       +81.4      +175
+   Before stage 2 groups, 0.85 +74.8      +163       +81.4      +175
+   Sign-off RTL, 0.85          +66.3      +166       +47.4      +142
    =========================== ========== ========== ========== ==========
 
 On the merged RTL, both netlists met the clock. The spectrum
@@ -446,8 +446,7 @@ digit pieces of the spectrum multiplier were at +107.2 ps (receiver) and
 +126.5 ps (offload), and the squaring lanes of ``u_comb`` at +76.0 ps (a
 full-code-space lane) and +114.3 ps.
 
-The sign-off row is the run of sections 4.1 to 4.4 (revision
-``5cd6028``). Its RTL differs from that of ``fed8c2c`` only by one kill
+The row before the stage 2 groups is revision ``5cd6028``. Its RTL differs from that of ``fed8c2c`` only by one kill
 check in the wipe window (``rtl/wipe/sbk_wipe_window.sv``), yet the
 netlist slack rose by 31.1 ps and 44.5 ps and the receiver estimate fell
 by 56 ps, because the cells were drawn anew. The digit pieces of the
@@ -455,6 +454,13 @@ spectrum multiplier are at +126.9 ps (receiver) and +125.8 ps (offload),
 and the squaring lanes of ``u_comb`` at +109.2 ps (a full-code-space
 lane) and +122.6 ps. The squares of the noise pass in ``u_comb`` (``magnitude`` to
 ``product``) are at +105.9 ps and +85.8 ps.
+
+The sign-off row is the run of sections 4.1 to 4.4 (revision
+``020fe3f``). Its RTL differs from that of ``5cd6028`` only in combiner
+stage 2, whose slots and trial lanes are grouped (section 5.1). The
+offload netlist slack fell by 34.0 ps, to a squaring product of a trial
+lane (+47.4 ps), and the noise-pass squares of the offload build follow
+at +59.4 ps.
 
 4.6 Parked Records
 ------------------
@@ -494,12 +500,12 @@ are listed below.
    Figure                         Receiver     Offload      Measured by
    ============================== ============ ============ ===============
    Worst hold slack, ps           \-19.6       \-23.5       ``make synth``
-   Total negative hold slack, ps  \-20,679     \-24,633     ``make synth``
-   Failing hold endpoints         1,901        2,145        ``make synth``
+   Total negative hold slack, ps  \-20,914     \-24,562     ``make synth``
+   Failing hold endpoints         1,909        2,149        ``make synth``
    Worst into flip-flops, ps      +11.7        +11.7        ``make synth``
    Worst into macro inputs, ps    \-11.5       \-11.5       ``make synth``
-   Worst from inputs, ps          +76.3        +36.7        ``make synth``
-   Worst from reset inputs, ps    +78.3        +65.2        ``make synth``
+   Worst from inputs, ps          +81.7        +36.7        ``make synth``
+   Worst from reset inputs, ps    +98.1        +61.7        ``make synth``
    Worst to outputs, ps           \-19.6       \-23.5       ``make synth``
    ============================== ============ ============ ===============
 
@@ -542,8 +548,8 @@ synthesized whole at the layout size (``make pnr-synth-top-ax``).
                       and the whole unit at N = 16 (``fft``)
    u_xmul    64,167   Each of its seven parts alone, at the layout size
    u_comb    460,579  Each of its eight parts, its two stages with their
-                      lanes and slots as blocks (stage 2 not routed), and
-                      one instance of each lane and slot module
+                      lanes and groups as blocks (stage 2 misses timing),
+                      and one instance of each lane, slot and group module
    ========= ======== ===================================================
 
 At the layout size the FFT has twelve stages: ten delay-line stages
@@ -648,32 +654,38 @@ flow, settings and constraint file. These parts are listed below.
                                                 alignment slots of stage 2
    comb-trial-lane  ``sbk_comb_trial_lane``     Pilot sum, trial and squaring of
                                                 one of the 64 lanes of stage 2
+   comb-group       ``sbk_comb_group``          One of the 16 groups of stage 2:
+                                                an alignment slot and the four
+                                                trial lanes that read it
    comb-stage1-rest ``sbk_comb_stage1``         Stage 1 with its lanes as blocks:
                                                 issue, masks and operand
                                                 broadcast
-   comb-stage2-rest ``sbk_comb_stage2``         Stage 2 with its slots and lanes
-                                                as blocks: picks, table entries
+   comb-stage2-rest ``sbk_comb_stage2``         Stage 2 with its groups as
+                                                blocks: picks, table entries
                                                 and the largest-statistic tree
    ================ =========================== ==================================
 
 The two stages of the combiner are built from modules that repeat. Stage
 1 holds 64 accumulation lanes (``sbk_comb_acc_lane``), and stage 2 holds
-16 alignment slots (``sbk_comb_slot``) and 64 trial lanes
-(``sbk_comb_trial_lane``), each trial lane with one ``sbk_comb_square``
-and one ``sbk_comb_float``. Every instance of a module has the same
-parameters and none has a reset. A trial lane receives its number as a
-constant input (``index``), so one layout of each module stands for all
-its instances. ``comb-square`` and ``comb-float`` lay out the two modules
+16 groups (``sbk_comb_group``), each of one alignment slot
+(``sbk_comb_slot``) and four trial lanes (``sbk_comb_trial_lane``), each
+trial lane with one ``sbk_comb_square`` and one ``sbk_comb_float``. Every
+instance of a module has the same parameters and none has a reset. A
+group receives its number as a constant input (``slot``) and gives each
+of its lanes its number (``index``), so one layout of each module stands
+for all its instances. ``comb-square`` and ``comb-float`` lay out the two modules
 of a squaring lane alone, ``sbk_comb_float`` at its default width, which
 is the width of the stage (``WIDTH`` = ``POWER_W``, 45 bits).
 
-The lane and slot layouts are made as blocks, which bring their supply up
-on M5 inside a ring (``SBK_BLOCK=1`` in ``pnr/config.mk``), and each ends
-with an abstract: a LEF view and a Liberty timing model for each corner.
-The stage layouts ``comb-stage1-rest`` and ``comb-stage2-rest`` are
-synthesized with the lane and slot modules as black boxes, and place and
-route those abstracts as macros (``SBK_BLOCKS``), so the wires between a
-stage and its lanes are timed against the blocks' models. Other ports
+The accumulation lane and group layouts are made as blocks, which bring
+their supply up on M5 inside a ring (``SBK_BLOCK=1`` in ``pnr/config.mk``),
+and each ends with an abstract: a LEF view and a Liberty timing model for
+each corner. The stage layouts ``comb-stage1-rest`` and
+``comb-stage2-rest`` are synthesized with the lane and group modules as
+black boxes, and place and route those abstracts as macros
+(``SBK_BLOCKS``), so the wires between a stage and its blocks are timed
+against the blocks' models. The slot and trial lane are also laid out
+alone, as ordinary parts. Other ports
 that join two parts are timed at each end with the delays of a top-level
 port, as for a unit.
 
@@ -711,7 +723,7 @@ following table.
    POST_FINAL_REPORT_TCL   corners.tcl    Worst paths at each corner
    ======================= ============== ====================================
 
-The lane and slot blocks of the combiner and the two stages that hold them
+The lane and group blocks of the combiner and the two stages that hold them
 differ from these settings as listed below.
 
 .. table:: Settings of the combiner blocks and stages
@@ -730,6 +742,11 @@ differ from these settings as listed below.
                                                           M6 ring
    MACRO_PLACE_HALO, stage 4 um                           Pins on every edge
                                                           of a block
+   CTS_ARGS, stage 1       ``-no_insertion_delay`` added  Tree not balanced
+                                                          against the lanes'
+                                                          own trees
+   MACRO_PLACEMENT_TCL,    ``pnr/block_array.tcl``, gaps  Groups in a 4 by 4
+   stage 2                 of 12 um, channel of 40 um     array at the centre
    ======================= ============================== ====================
 
 Four parts have more pins than the edge of such a die takes, so
@@ -764,11 +781,12 @@ The make targets of the layout are listed below. The flow runs under
    Target                  Action
    ======================= ==================================================
    ``pnr``                 Every layout of section 5.1, then
-                           ``pnr-report``, ``pnr-eq`` and ``pnr-netlist``
+                           ``pnr-report``, ``pnr-eq`` and ``pnr-netlist``,
+                           all of which run before it fails on any one
    ``pnr-UNIT``            Synthesis and layout of one unit
    ``pnr-synth-UNIT``      Synthesis of one unit alone
    ``pnr-flow-UNIT``       Layout of the last netlist of ``pnr-synth-UNIT``,
-                           and the abstract of a lane or slot block
+                           and the abstract of a lane or group block
    ``pnr-report``          Figures of every layout
    ``pnr-eq``              Equivalence of every routed netlist with its RTL
    ``pnr-synth-top-BUILD`` Synthesis of a whole build at the layout size
@@ -782,7 +800,7 @@ The units are named ``ax-ingest``, ``rx-ingest``, ``wipe``, ``peak``,
 parts by the layout names of section 5.1. ``xmul``, ``comb``,
 ``comb-stage1`` and ``comb-stage2`` (the whole stages) can be synthesized
 and laid out by their own targets, but ``pnr`` leaves them out. ``pnr``
-lays out the lanes and slots before the stages, and ``pnr-flow`` of a
+lays out the lanes and groups before the stages, and ``pnr-flow`` of a
 stage fails while the abstract of one of its blocks is missing. The
 equivalence check of a stage keeps its blocks as black boxes in the
 reference as well. The report of
@@ -801,17 +819,21 @@ the wipe's kill check in the activation cycle, and the other rows on the
 revision before that check, whose RTL of those units is the same. Every
 layout was run again once synthesis timed the reset inputs (section 2.2),
 because that changes the netlist of a unit with a reset even where its
-RTL is the same.
+RTL is the same. The rows of ``comb-acc-lane``, ``comb-slot``,
+``comb-trial-lane``, ``comb-group`` and the two stages were measured on
+revision ``020fe3f``, after the grouping of stage 2, with the settings of
+this revision, and the other layouts were not run again after that
+change, which leaves their RTL as it was.
 Cells are those of the routed netlist without tap and fill cells, macros
 excluded, and the synthesized count is that of ``pnr-synth-UNIT``. Area is
 that of the cells and macros, and slacks are the worst register, port and
 crossing paths after extraction. Each layout ran on two threads
 (``PNR_CORES=2``), two at a time on the eight-core machine beside other
 work, at a load of 15 to 23. A layout took one to four minutes with its
-synthesis, and ``comb-stage1-rest`` four and a half. ``comb-stage2-rest``
-was not run again, because its earlier attempts did not route (below).
-Every layout of section 5.1 but ``comb-stage2-rest`` has been laid out, so
-both builds are covered but for that part.
+synthesis, and ``comb-stage1-rest`` four and a half. The combiner rows of
+``020fe3f`` ran on four threads, several at a time beside a CI run.
+Every layout of section 5.1 has been laid out and routed, and all but
+``comb-stage2-rest`` meet timing.
 
 .. table:: Layouts at the layout size (``make pnr``)
 
@@ -868,9 +890,12 @@ both builds are covered but for that part.
    comb-square      2,574    2,792    0      427      +252.4 +37.3  +708.7 +15.6  all 3,394  0
    comb-float       461      574      0      76       +332.0 +36.8  +751.3 +13.3  all 633    0
    comb-acc-lane    1,475    1,749    0      229      +299.8 +66.3  +721.1 +25.5  all 1,917  0
-   comb-slot        1,494    2,020    0      250      +308.4 +46.6  +729.0 +16.0  all 2,570  0
-   comb-trial-lane  4,139    4,944    0      697      +282.0 +33.6  +722.9 +15.6  all 6,221  0
-   comb-stage1-rest 8,005    45,037   64     43,291   -25.4  +52.8  +341.3 +27.3  all 58,597 0
+   comb-slot        1,494    2,018    0      250      +305.8 +47.8  +727.5 +16.2  all 2,568  0
+   comb-trial-lane  4,137    4,953    0      697      +305.0 +35.8  +734.1 +15.8  all 6,229  0
+   comb-group       17,681   19,955   0      2,864    +266.8 +38.9  +717.4 +14.3  all 23,712 0
+   comb-stage1-rest 8,005    41,266   64     43,004   +40.5  +49.3  +348.6 +14.8  all 54,823 0
+   comb-stage2-rest 16,968   149,842  16     126,562  -194.1 -362.5 +332.3 -229.5 all        0
+                                                                                  164,876
    ================ ======== ======== ====== ======== ====== ====== ====== ====== ========== =====
 
 Slacks are in picoseconds. No layout has an antenna fault. The hold slack
@@ -898,38 +923,62 @@ up to 23.8 ps at WC and 20.7 ps at BC. The layout therefore repairs hold a
 second time after the clock tree (``pnr/hold_repair.tcl``) with a cap of
 50 % added buffers, and the row above is that of the second run.
 
-``comb-stage1-rest`` misses the clock at WC by 25.4 ps, on a path from
-the input ``op_token`` through the plane selection to the operand
-register ``pilot_op``, which carries 8 delay cells of hold repair.
-The stage places its 64 lane blocks on a die of 452 um, and its clock
-reaches ``pilot_op`` after 397 ps at WC. Its inputs, timed against the
-ideal clock like those of every layout, therefore missed hold at BC by up
-to 355 ps before repair, and the 16,960 delay cells that mended hold cost
-setup at WC. These cells take the routed stage to 45,037 cells from 8,005
-in synthesis. An attempt on an earlier revision timed the ports against a
-virtual clock that followed the tree, at 30 % utilization. It did not
-route: repair after global routing added 139,000 buffers, and global
-routing was left with an overflow. The miss is listed among the known
-issues of the README.
+``comb-stage1-rest`` places its 64 lane blocks on a die of 452 um, which
+its 13,629 pins set. Its clock tree reaches the stage's registers after
+about 400 ps at WC, while its inputs are timed against the ideal clock,
+so every path from an input needs hold delay of about that much. With the
+tree balanced against the trees inside the lane blocks (76 to 143 ps at
+WC), the stage's own registers were clocked about 90 ps later again, and
+the path from ``op_token`` through the plane selection to ``pilot_op``
+missed setup at WC by 25.4 ps behind 8 hold delay cells. The stage is
+therefore built without that balancing (``-no_insertion_delay``), and
+the lane registers are timed through the blocks' models as before.
 
-``comb-stage2-rest`` has not been routed, and its attempts below were made
-on earlier revisions. It places 64 trial-lane and 16
-slot blocks, and its clock tree reached the registers after 419 to 731
-ps, with 313 ps of skew. In the attempt that timed its ports against a
-virtual clock following the tree, at 40 % utilization on a die of 560
-um, repair after the clock tree left setup 378 ps short (from the input
-``bank_token`` to the ``split`` pin of a slot block) and hold 642 ps
-short, when hold repair stopped at its limit of 39,268 delay cells. Global
-routing then had an overflow on 7,183 gcell edges, and the run was
-stopped during the repair that follows it. The setting that the Makefile
-holds, ports against ``core_clk`` at 30 % on a die of 645 um, was run
-once more (a first run of it had been stopped at macro placement). After
-the clock tree (531 to 833 ps, 303 ps of skew) and its repair, setup was
-1,159 ps short on a path from a slot block to the ``slot_differ`` pin of
-a trial-lane block across the die, and hold 728 ps short after 61,433
-delay cells, and the run was stopped during global routing. A trial lane
-adds the sums of slot i / 4 in its first stage, so each slot and its four
-trial lanes would have to be placed together. The miss is listed among
+``comb-stage2-rest`` places its 16 group blocks (83 um each) in a 4 by 4
+array at the centre of a die of 614 um and routes with no overflow and no
+router DRC fault. It misses setup at WC by 194.1 ps and hold by 362.5 ps
+at WC and 229.5 ps at BC. Its 12,480 inputs of ``bank_lanes`` each feed a
+register inside a group, and the tree reaches the group pins after about
+500 ps at WC, so each of these inputs, timed against the ideal clock with
+its minimum delay of 83 ps, needs hold delay of about the tree's latency.
+Hold repair stopped at its cap of buffers twice, after 18,353 and 30,410
+delay cells, and the worst setup path, from ``bank_sum`` to ``pick_sum``,
+carries 28 of them. The cap cannot be raised past 100 % of the cells, and
+so many cells would be needed that the stage is not expected to close in
+this form. The runs that led here are listed below.
+
+.. table:: Attempts on combiner stage 2
+
+   ================================ ======= ======= ======= =================
+   Stage 2 layout                   WC      WC      BC      Routing
+                                    setup   hold    hold
+   ================================ ======= ======= ======= =================
+   80 slot and lane blocks, macro   not     not     not     Overflow, 12,246
+   placer, 30 % (``c6b44b1``)       timed   timed   timed   nets across 7,584
+                                                            tracks
+   16 groups, macro placer, 30 %    not     not     not     Run stopped in
+                                    timed   timed   timed   global routing
+   16 groups, array, 30 %           -194.1  -362.5  -229.5  All nets, 0 DRC
+   16 groups, array, tree not       +2.7    -625.1  not     Stopped at the
+   balanced against the groups      after   after   timed   second hold
+                                    tree    tree            repair, whose cap
+                                                            of 500 % was
+                                                            refused
+   Both stages together, 80 blocks  -486.2  +41.6   +14.8   All nets, 0 DRC
+   in clusters of a group and its
+   four lanes, 40 %
+   ================================ ======= ======= ======= =================
+
+The grouping of stage 2 keeps each slot's sums inside its group (section
+5.1), which removed the overflow. The last row lays out both stages as
+one part around all 80 blocks, with each group beside the four lanes
+whose bank words it reads, so that the bank wires are timed between the
+registers of one tree and need no hold delay. That layout met hold, but
+missed setup at WC on about 1,800 endpoints: the broadcasts of stage 1
+to its lanes and of stage 2 to its groups across an array of 528 um, the
+tree of the largest statistic, and the inputs of stage 1 behind their
+hold delay. It was run with a wrapper module of both stages that this
+revision does not hold. The miss of ``comb-stage2-rest`` is listed among
 the known issues of the README.
 
 5.4 Equivalence
@@ -996,10 +1045,12 @@ within its budget of 3,000 s fails. The results are listed below.
    comb-planes      Equivalent   2 s          Must agree (none found)
    comb-square      Equivalent   3 s          Must agree (none found)
    comb-float       Equivalent   1 s          Must agree (none found)
-   comb-acc-lane    Equivalent   1 s          Must agree (none found)
-   comb-slot        Equivalent   2 s          Must agree (none found)
-   comb-trial-lane  Equivalent   7 s          Must agree (none found)
-   comb-stage1-rest Equivalent   5 s          Must agree (none found)
+   comb-acc-lane    Equivalent   not timed    Must agree (none found)
+   comb-slot        Equivalent   not timed    Must agree (none found)
+   comb-trial-lane  Equivalent   not timed    Must agree (none found)
+   comb-group       Equivalent   not timed    Must agree (none found)
+   comb-stage1-rest Equivalent   not timed    Must agree (none found)
+   comb-stage2-rest Equivalent   not timed    Any value (constant x in the RTL)
    ================ ============ ============ =====================================
 
 Where the reference holds an x, the check lets the netlist take any value
@@ -1018,14 +1069,16 @@ revisions.
 Every proof in the table ran right after its layout, on the same
 revision, beside other work on the eight-core machine. A proof time is the
 wall time of ``make pnr-eq-UNIT``, the writing of the reference included.
+The six combiner proofs of revision ``020fe3f`` ran together in one make
+call with the reports, and their times were not taken.
 
 5.5 Parts Not Laid Out
 ----------------------
 
-Every part of the combiner is below 40,000 cells at the layout size. All
-are laid out but stage 2 around its blocks (``comb-stage2-rest``, 15,426
-cells in synthesis), which has not been routed (section 5.3). The stages
-are laid out around their blocks and not in one piece. Stage 1 synthesized
+Every part of the combiner is below 40,000 cells at the layout size, and
+every one is laid out. Stage 2 around its groups (``comb-stage2-rest``) is
+routed but misses setup and hold (section 5.3). The stages are laid out
+around their blocks and not in one piece. Stage 1 synthesized
 whole at the layout size has
 102,524 cells (``make pnr-synth-comb-stage1``). The units have not been
 assembled into a layout of a whole build, so the wires between units, and

@@ -355,8 +355,15 @@ other modes lane ``i``, so each module of the second stage chooses from
 four bank lanes. The 16 alignment slots (``sbk_comb_slot``) form the data
 sums ``D1 + D2`` and ``D1 - D2``, and the 64 trial lanes
 (``sbk_comb_trial_lane``) form the pilot sum, the hypothesis, its square
-and its statistic word. The table entries of exhaustive mode and the
-tree of the largest statistic stay in the stage module.
+and its statistic word. In dual and data modes, trial lane ``s + 16 p``
+takes sign pair ``p`` of the alignment in slot ``s``, and in exhaustive
+mode it takes table entry ``s`` of group ``p``, so slot ``s`` and trial
+lanes ``s``, ``s + 16``, ``s + 32`` and ``s + 48`` read bank lanes ``s +
+16 k`` alone. Each such set is one module (``sbk_comb_group``). The tree
+of the largest statistic takes the lanes in hypothesis order, alignment
+first in dual and data modes, so ties keep the lowest hypothesis index
+in every mode. The table entries of exhaustive mode and the tree stay in
+the stage module.
 
 .. table:: Lane use per mode
 

@@ -231,7 +231,10 @@ and mutant rows always run in full. The six-core run of ``83b8a0f`` beside
 the two-core run ended in 2,271 s with every test, proof and mutant row
 passing, but its coverage report stopped on the missing data of
 ``top_ax_hang_random_s21``, which ``4592382`` lists as failing under
-Verilator (section 8.4).
+Verilator (section 8.4). After the grouping of combiner stage 2, the
+eight-core ``.ci/run`` of revision ``2a93c14`` passed in 2,423 s (40.4
+minutes) while a layout run and netlist tests shared the machine, and its
+jobs took 17,985 s of processor time.
 
 A profile of a receiver coverage run puts 82 % of its time in the
 sequential logic of the design, spread so that no function takes more
@@ -1572,15 +1575,15 @@ The coverage figures of the last CI run are given below.
    =============================== ================== ===========
    Figure                          Measured           Target
    =============================== ================== ===========
-   Lines of ``rtl/``               99.3 % (4,302 of   90 %
-                                   4,332)
-   Branches of ``rtl/``            96.3 % (13,284 of  90 %
-                                   13,790)
+   Lines of ``rtl/``               99.3 % (4,304 of   90 %
+                                   4,334)
+   Branches of ``rtl/``            96.3 % (13,296 of  90 %
+                                   13,802)
    Cover points                    40 of 40 hit       every one
    =============================== ================== ===========
 
 The figures above were measured by ``.ci/run`` (``make ci``) in a clean
-clone of revision ``4592382``, whose RTL and tests are those of this
+clone of revision ``2a93c14``, whose RTL and tests are those of this
 revision, over 187 runs on eight cores. Four runs fail under Verilator,
 and they are listed in ``dv/coverage/exclusions.txt``. Two are the
 known-failing tests of the simulator of record,
@@ -1674,9 +1677,9 @@ time of the run.
 -----------
 
 The results below were measured with seed 65 on the RTL and constraints
-of this revision, by ``make -j2 SYN_THREADS=4 pnr-netlist``, which
-synthesized both builds and ran the four tests two at a time, on the
-8-core machine beside a CI run and synthesis. A test's core cycles run
+of this revision (``020fe3f``), by ``make pnr-netlist``, which
+synthesized both builds and ran the four tests one at a time, on the
+8-core machine beside layouts and a CI run. A test's core cycles run
 from time zero to the end of the test.
 
 .. table:: Netlist test results
@@ -1684,13 +1687,13 @@ from time zero to the end of the test.
    ======================= ======== ========== ================ ===============
    Target                  Mode     Result     Core cycles      Wall s
    ======================= ======== ========== ================ ===============
-   ``pnr-sim-reset-ax``    Four     Pass       217              8
-   ``pnr-sim-reset-rx``    Four     Pass       490              9
-   ``pnr-sim-job-ax``      Four     Pass, the  14,152           96
+   ``pnr-sim-reset-ax``    Four     Pass       217              6
+   ``pnr-sim-reset-rx``    Four     Pass       490              16
+   ``pnr-sim-job-ax``      Four     Pass, the  14,152           65
                                     record
                                     equal to
                                     the model
-   ``pnr-sim-job-rx``      Compiled Pass, the  842,094          2,136
+   ``pnr-sim-job-rx``      Compiled Pass, the  842,094          3,016
                                     record
                                     equal to
                                     the model

@@ -3,10 +3,10 @@
 # =============================================================================
 
 # Left to the macro placer, the blocks of a stage line the edges of its
-# pin-bound die, so the stage's broadcast registers and its clock tree span
-# the whole die. They are put in index order in a compact array instead,
-# row by row in a snake, with a channel through the middle of the array for
-# the stage's own cells.
+# pin-bound die, and the wires between the blocks and the stage's own cells
+# cross the die. The blocks are put in index order in a compact array
+# instead, row by row in a snake, with a channel through the middle of the
+# array for the stage's own cells.
 
 set block   [ord::get_db_block]
 set gap     $::env(SBK_ARRAY_GAP)

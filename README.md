@@ -111,17 +111,21 @@ contracts in `doc/units.rst`.
 ## Measured Results
 
 Each figure names the make target that measured it. The `make acceptance`
-figures come from one `make acceptance` on revision `83b8a0f`, whose RTL
-and tests are those of this revision, and each such test can be run alone
+figures come from one `make acceptance` on revision `83b8a0f`, whose tests
+are those of this revision and whose RTL differs only in the grouping of
+the slots and trial lanes of combiner stage 2; `make acceptance` has not
+been run since that change. Each such test can be run alone
 (`make SBK_ACCEPTANCE=1 test-NAME`). The `make synth` figures were
-measured on revision `5cd6028`, whose RTL is that of this revision, with
-the resets timed. The layouts, their proofs and the netlist tests were
-measured on the RTL and constraints of this revision. The figures of
-`make test`, `make formal`, `make coverage` and `make mutants` come from
-one eight-core `.ci/run` on revision `4592382`, whose RTL and tests are
-those of this revision, and the two-core CI time from one on `83b8a0f`,
-which differs from it only in the list of coverage runs that fail under
-Verilator.
+measured on revision `020fe3f`, whose RTL is that of this revision, with
+the resets timed. The layouts of the combiner's lanes, slots, groups and
+stages, their proofs and the netlist tests were measured on `020fe3f`,
+whose RTL and layout settings are those of this revision. The other
+layouts and their proofs were not run again after the grouping of stage
+2, which leaves their RTL as it was. The figures of `make test`, `make
+formal`, `make coverage` and `make mutants` come from one eight-core
+`.ci/run` on revision `2a93c14`, whose RTL and tests are those of this
+revision, and the two-core CI time from one on `83b8a0f`, before the
+grouping of stage 2.
 
 | Figure | Measured by | Result | Target |
 |--------|-------------|--------|--------|
@@ -156,16 +160,16 @@ Verilator.
 | Mutants: one-line RTL faults, 30 across the datapath units and 8 in the scheduler and registers | `make mutants` | 31 killed, 5 proved equivalent (C22 among them), 2 waived | none survives, at most 2 waived |
 | Formal proofs: sample FIFO, peak-list insertion, AXI reader slots, scheduler queue order, depth, named resources and flushes, job engine end, issue, commit order and stop bound, result rings of both builds (record order, each entry written once), receiver snapshot-slot owners, peak-unit kill filter of one and of four contexts (unbounded), with a cover task that reaches the first cycle of a fence; AXI beat order (bounded, 28 cycles) | `make formal` | 29 passed, 0 failed | all pass |
 | Block signal-to-noise ratio at the layout size and 57 dB-Hz against the full size at 45 dB-Hz | `make test` (`stats_layout_snr`) | 13.8 dB against 13.9 dB | none stated, checked within 0.5 dB |
-| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines, 96.3 % branches, 40 of 40 cover points hit, 187 runs, of which only the four listed in `dv/coverage/exclusions.txt` fail (the two known issues, `top_ax_priority_blocked_oldest` and `top_ax_hang_random_s21`) | 90 % lines, 90 % branches, every point hit |
+| Line and branch coverage of `rtl/`, and the test plan's cover points | `make coverage` | 99.3 % lines (4,304 of 4,334), 96.3 % branches (13,296 of 13,802), 40 of 40 cover points hit, 187 runs, of which only the four listed in `dv/coverage/exclusions.txt` fail (the two known issues, `top_ax_priority_blocked_oldest` and `top_ax_hang_random_s21`) | 90 % lines, 90 % branches, every point hit |
 | `.ci/run` in a clean clone, two cores (`taskset -c 0,1 bash .ci/run`), with the coverage runs of a small machine | `.ci/run` | 54.3 minutes (3,259 s) on `83b8a0f` with the other six cores busy, 37.6 minutes on `c5b1494` with them idle after 17 minutes | half an hour |
-| `.ci/run` in a clean clone with all eight cores, every coverage run | `.ci/run` | 31.0 minutes (1,859 s) on `4592382`, its jobs 13,805 s of processor time | half an hour |
-| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before the sizing and repair of layout | `make synth` | receiver +163 ps and +74.8 ps, offload +175 ps and +81.4 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
-| Reset paths in the same netlists, slow corner | `make synth` | core_rst_n +82.4 ps (receiver) and +147.8 ps (offload), fe_rst_n +33,467.6 ps | 600 MHz |
-| Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops, +78.3 ps (receiver) and +65.2 ps (offload) from the reset inputs; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
+| `.ci/run` in a clean clone with all eight cores, every coverage run | `.ci/run` | 40.4 minutes (2,423 s) on `2a93c14` beside a layout run, its jobs 17,985 s of processor time; 31.0 minutes (1,859 s) on `4592382` before the grouping of stage 2 | half an hour |
+| Synthesis, full size, slow corner: setup slack by the layout estimate, and in the netlist before the sizing and repair of layout | `make synth` | receiver +166 ps and +66.3 ps, offload +142 ps and +47.4 ps, no failing endpoint; see `doc/implementation.rst` section 4 | 600 MHz |
+| Reset paths in the same netlists, slow corner | `make synth` | core_rst_n +126.8 ps (receiver) and +134.3 ps (offload), fe_rst_n +33,608.8 ps | 600 MHz |
+| Hold at the fast corner on the same netlists, ideal clocks, before layout | `make synth` | +11.7 ps into flip-flops, +98.1 ps (receiver) and +61.7 ps (offload) from the reset inputs; -19.6 ps (receiver) and -23.5 ps (offload) at fakeram inputs and register-driven outputs | no negative slack after layout |
 | Park registers of the rings | `make synth` | 2,948 registers, 1,566 um2 (receiver), 1,562 um2 (offload) | none stated |
-| Layout at the layout size (N = 4,096, W = 256), WC and BC corners: 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), the FFT whole at N = 16 and its stage, rotation, twiddle and frame modules at N = 4,096 (24 layouts), the 7 parts of the spectrum multiplier, 6 parts of the combiner, its squaring and float lane modules, its accumulation-lane, slot and trial-lane blocks, and stage 1 of the combiner around its blocks (52 layouts) | `make pnr` (`pnr-UNIT`, `pnr-report-UNIT`) | every net routed, 0 router DRC violations, worst hold +11.7 ps (FFT stage 0, BC), worst setup +78.3 ps (spectrum part of the multiplier, WC) but for stage 1 of the combiner at -25.4 ps (WC); stage 2 of the combiner around its blocks not routed; see `doc/implementation.rst` section 5 | 600 MHz, no violation (missed by the combiner stages, see Known Issues) |
-| The same 52 routed netlists against their RTL | `make pnr` (`pnr-eq-UNIT`) | all equal | equal |
-| Whole-build netlists at the layout size: reset from X with every control output known, global registers read back, and one pilot job (L5 pilot code, K = 2, one bin, W = 64) whose record equals the model | `make pnr-netlist` (`pnr-sim-reset-BUILD`, `pnr-sim-job-BUILD`) | reset: pass on both; job: offload pass from X in four states (96 s), receiver pass in the compiled two-state mode (2,136 s with its build); see `doc/verification.rst` section 9 | pass |
+| Layout at the layout size (N = 4,096, W = 256), WC and BC corners: 8 units of both builds (ingest of each build, wipe, peak, scheduler and registers of each build), the FFT whole at N = 16 and its stage, rotation, twiddle and frame modules at N = 4,096 (24 layouts), the 7 parts of the spectrum multiplier, 6 parts of the combiner, its squaring, float, slot and trial-lane modules, its accumulation-lane and group blocks, and both stages of the combiner around their blocks (54 layouts) | `make pnr` (`pnr-UNIT`, `pnr-report-UNIT`) | every net routed, 0 router DRC violations, worst hold +11.7 ps (FFT stage 0, BC), worst setup +40.5 ps (stage 1 of the combiner, WC), but for stage 2 of the combiner around its groups at -194.1 ps setup (WC) and -362.5 ps hold (WC); see `doc/implementation.rst` section 5 | 600 MHz, no violation (missed by stage 2 of the combiner, see Known Issues) |
+| The same 54 routed netlists against their RTL | `make pnr` (`pnr-eq-UNIT`) | all equal | equal |
+| Whole-build netlists at the layout size: reset from X with every control output known, global registers read back, and one pilot job (L5 pilot code, K = 2, one bin, W = 64) whose record equals the model | `make pnr-netlist` (`pnr-sim-reset-BUILD`, `pnr-sim-job-BUILD`) | reset: pass on both; job: offload pass from X in four states (65 s), receiver pass in the compiled two-state mode (3,016 s with its build, beside other work); see `doc/verification.rst` section 9 | pass |
 
 ## Running the Checks
 
@@ -183,7 +187,8 @@ under Verilator and compares the coverage tool's summary with the targets.
 `make acceptance` adds the full-size jobs and the statistical runs,
 `make synth` synthesizes both builds at the full size and times their hold
 at the fast corner, and `make pnr` lays out the units at the layout size,
-checks the routed netlists for equivalence and runs the netlist tests.
+checks the routed netlists for equivalence and runs the netlist tests,
+all of them before it fails on any one.
 On a machine of fewer than six cores `make ci` runs only the coverage runs
 named in `dv/coverage/coverage.mk` and prints the runs that it leaves out,
 and `make coverage` runs them all. `make ci-profile` lists the longest
@@ -205,14 +210,15 @@ Simulation uses the project's own behavioural models of the macros in
 
 | Item | Reason |
 |------|--------|
-| Netlist timing margin | `make synth` meets 600 MHz in both builds (netlist +74.8 ps receiver, +81.4 ps offload, resets included) with synthesis aiming at 85 % of the period. At 90 % the offload netlist missed by 33.9 ps at an FFT twiddle product, and the netlist slack moves by up to 150 ps between runs after unrelated text changes (`doc/implementation.rst` section 4.5) |
+| Netlist timing margin | `make synth` meets 600 MHz in both builds (netlist +66.3 ps receiver, +47.4 ps offload, resets included) with synthesis aiming at 85 % of the period. At 90 % the offload netlist missed by 33.9 ps at an FFT twiddle product, and the netlist slack moves by up to 150 ps between runs after unrelated text changes (`doc/implementation.rst` section 4.5) |
 | Synthesis estimate at clock crossings | The layout estimate of synthesis holds every path into the first stage of a synchronizer to the crossing limit of one core period, also a path from an input port whose input delay is far longer, and a miss there makes synthesis build the whole design for a longer clock. The front-end synchronizers therefore take `fe_rst_n` through a register. Any such path added later must be registered the same way (`doc/implementation.rst` section 2.2) |
-| Hold before layout | On the full-size netlists with ideal clocks, 1,901 (receiver) and 2,145 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
-| Combiner stages not laid out | Stage 2 of the combiner around its 80 blocks (15,426 cells) is not routed. After its clock tree, setup was 1,159 ps and hold 728 ps short on block-to-block paths across a 645 um die, because a trial lane adds the sums of slot i / 4 in its first stage and the blocks are not placed by that pairing. A run with the ports on a virtual clock that follows the tree also fell short and did not route. Stage 1 around its 64 blocks is routed and meets hold, but misses WC setup by 25.4 ps on an input path that carries hold delay cells, because its 452 um die has a clock tree of about 400 ps against ideal-clock port delays (`doc/implementation.rst` section 5.3). Both stages are pin-bound (about 13,000 pins each) |
-| Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between stage 1 of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or slot module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
-| Equivalence settings | Thirty of the 52 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
-| Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 36 minutes (2,136 s with its build, beside other work), and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
-| CI time | `.ci/run` took 31.0 minutes on all eight cores with every coverage run, and 54.3 minutes on two cores with the small-machine set while the other six cores were busy (37.6 minutes on an earlier revision with them idle after 17 minutes), against the half hour that CI aims at. A machine of fewer than six cores runs only the coverage runs of the small-machine set (`doc/verification.rst` sections 1.1 and 8.1) |
+| Hold before layout | On the full-size netlists with ideal clocks, 1,909 (receiver) and 2,149 (offload) endpoints miss hold by up to 23.5 ps, all at fakeram inputs and at outputs driven straight from registers. The layouts of section 5 of `doc/implementation.rst` meet hold after repair, but the full-size design has not been laid out |
+| Combiner stage 2 timing | Stage 2 around its 16 group blocks (`comb-stage2-rest`) routes with every net and no router DRC fault, but misses setup by 194.1 ps at WC and hold by 362.5 ps (WC) and 229.5 ps (BC), so `make pnr` fails. Each of its 12,480 `bank_lanes` inputs feeds a register inside a group, about 500 ps down the stage's clock tree at WC, and timed against the ideal clock with its minimum delay of 83 ps needs hold delay of about that much; hold repair stops at its cap of buffers, and the hold delay on the inputs costs their setup. Laying out both stages together around their 80 blocks met hold but missed setup by 486.2 ps on the broadcasts across the array (`doc/implementation.rst` section 5.3) |
+| Stage 2 lane order | Aligned trials now sit in lane `s + 16 p` and the tree takes its leaves by mode in hypothesis order. This is checked by the bit-exact combiner tests and the top-level tests, `top_ax_tie_rule` among them. An equivalence check of the new stage 2 against its earlier form, flat at about 290,000 cells with registers matched freely, ended without an answer after 1,357 s, because which register matches which depends on the mode of the pick it holds, and a proof split by mode has not been run |
+| Layout coverage | There is no top-level layout, so the wires between units and between parts are untimed, except those between a stage of the combiner and its blocks. The FFT modules at N = 4,096 are timed together only in the whole 16-point layout. The spectrum multiplier and the combiner are laid out part by part, one instance of each lane or group module standing for all of its instances. Four combiner parts have more pins than a die at 40 % takes and run at 30, 11, 20 and 30 % |
+| Equivalence settings | Thirty-one of the 54 routed-netlist proofs let an unknown RTL value take any value, and the receiver ingest's proof runs with the clock-domain rule off because it has two clocks |
+| Receiver netlist job | The receiver netlist's job needs 842,000 core cycles, 828,000 of them to capture a slot at 20.46 MHz. It runs in the compiled two-state mode in about 36 to 50 minutes (2,136 s with its build on an earlier revision, 3,016 s on this one beside other work), and its outputs are checked for X from reset only by the four-state reset test. Each build's netlist job runs one seed |
+| CI time | `.ci/run` took 31.0 minutes on all eight cores with every coverage run before the grouping of stage 2 (40.4 minutes after it, beside a layout run), and 54.3 minutes on two cores with the small-machine set while the other six cores were busy (37.6 minutes on an earlier revision with them idle after 17 minutes), against the half hour that CI aims at. A machine of fewer than six cores runs only the coverage runs of the small-machine set (`doc/verification.rst` sections 1.1 and 8.1) |
 | Recovery checks at the layout size | Most per-landing recovery checks run at 54 dB-Hz at the layout size, 2.7 dB below the block signal-to-noise ratio of 45 dB-Hz at full size (`stats_layout_snr`), and receiver captures off the output-sample grid lose up to 5.8 dB more, so these checks can miss by noise under another random stream (per-job miss chances of about 1e-3 to 1e-2, not analysed test by test). `top_ax_exhaustive` and the rewrite tests run at 57 dB-Hz, and for the random-K pilot job, the receiver rewrite jobs and the jobs of `top_rx_regs_rings` the model must recover the signal without noise while the noisy record is compared word for word and its peak only reported, which checks conventions but not sensitivity (`dv/tb/README.rst`). `cold_start_short` runs 2.7 dB harder than 38 dB-Hz at full size |
 | Combiner area | The 64 accumulation and 64 squaring lanes that keep exhaustive mode at 8 cycles a phase about triple the combiner's cells |
 | Idle FFT at a job boundary | Only a context of weight 1 takes an early turn, one at a time, so with one backlogged context the FFT still idles about 1,193 cycles per boundary, and 732 with four at 4:2:1:1 (`top_ax_boundary_idle_one`, `top_ax_boundary_idle_four_full`). At weights other than 4:2:1:1 a 64-slot window can exceed a share by a fraction of a slot (2:1:1:1 gives 14 slots against 12.8, `doc/design_review.rst` R5-2). A priority context also holds the slot boundary while its next job waits for its last job's commits and end, and the FFT idles there (about 2,100 cycles in `top_ax_priority_queued`, not measured by a target) |
