@@ -438,6 +438,11 @@ layout_block_stems = $(foreach b,$($(1).blocks),$(call pnr_abstract_stem,$($(b).
 $(foreach l,$(PNR_BLOCKS),$(eval pnr-flow-$(l): export SBK_BLOCK = 1))
 $(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export SBK_BLOCKS = $$(call layout_block_stems,$(l))))
 
+# A layout's own value of SETTING reaches the flow as VARIABLE
+# $(call layout_export,SETTING,VARIABLE)
+layout_export = $(foreach l,$(LAYOUTS),$(if $($(l).$(1)),\
+  $(eval pnr-flow-$(l): export $(2) = $($(l).$(1)))))
+
 # The control part and the operand part have 4,273 and 4,832 pins, and
 # the combiner stages 13,629 and 12,973, more than the edge of a die at
 # 40 % utilization takes. The blocks of a stage have pins on every edge,
@@ -446,8 +451,7 @@ comb-control.utilization     := 30
 comb-operands.utilization    := 11
 comb-stage1-rest.utilization := 20
 comb-stage2-rest.utilization := 30
-$(foreach l,$(LAYOUTS),$(if $($(l).utilization),\
-  $(eval pnr-flow-$(l): export CORE_UTILIZATION = $($(l).utilization))))
+$(call layout_export,utilization,CORE_UTILIZATION)
 $(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export MACRO_PLACE_HALO = 4 4))
 
 # Balanced against the trees inside its lane blocks, the tree of stage 1
@@ -455,27 +459,24 @@ $(foreach l,$(PNR_PARENTS),$(eval pnr-flow-$(l): export MACRO_PLACE_HALO = 4 4))
 # added behind every input cost the input paths their setup slack. The
 # blocks' registers are timed through their models either way.
 comb-stage1-rest.cts_args := -sink_clustering_enable -repair_clock_nets -no_insertion_delay
-$(foreach l,$(LAYOUTS),$(if $($(l).cts_args),\
-  $(eval pnr-flow-$(l): export CTS_ARGS = $($(l).cts_args))))
+$(call layout_export,cts_args,CTS_ARGS)
 
 # The macro placer lines the die edges with the 16 groups of stage 2, so
 # the sums of an alignment crossed the die on their way to the tree. The
 # groups are placed in a 4 by 4 array around a channel for the stage's own
 # cells (pnr/block_array.tcl).
-comb-stage2-rest.macro_tcl     := pnr/block_array.tcl
+comb-stage2-rest.macro_tcl     := $(abspath pnr/block_array.tcl)
 comb-stage2-rest.array_gap     := 12
 comb-stage2-rest.array_channel := 40
-$(foreach l,$(LAYOUTS),$(if $($(l).macro_tcl),\
-  $(eval pnr-flow-$(l): export MACRO_PLACEMENT_TCL = $(abspath $($(l).macro_tcl)))\
-  $(eval pnr-flow-$(l): export SBK_ARRAY_GAP = $($(l).array_gap))\
-  $(eval pnr-flow-$(l): export SBK_ARRAY_CHANNEL = $($(l).array_channel))))
+$(call layout_export,macro_tcl,MACRO_PLACEMENT_TCL)
+$(call layout_export,array_gap,SBK_ARRAY_GAP)
+$(call layout_export,array_channel,SBK_ARRAY_CHANNEL)
 
 # The 40 RAMs of the plane buffer take their address and write data
 # straight from the inputs, so about 2,900 macro pins need hold delay, more
 # than the flow's repair adds under its cap of buffers.
 comb-planes.hold_buffers     := 50
-$(foreach l,$(LAYOUTS),$(if $($(l).hold_buffers),\
-  $(eval pnr-flow-$(l): export SBK_HOLD_BUFFERS = $($(l).hold_buffers))))
+$(call layout_export,hold_buffers,SBK_HOLD_BUFFERS)
 
 layout_files      = $(or $($(1).files),rtl/sbk_ax.f)
 layout_resets     = $(or $($(1).resets),rst_n)
